@@ -1,0 +1,84 @@
+# Jackdaw-DAS build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+RTL_F := rtl/jd_top.f
+SIM_MODELS_F := rtl/jd_sim_models.f
+VERILATOR ?= verilator
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique -O2 --output-split 20000 \
+	-CFLAGS -O1 -j 4
+
+.PHONY: all lint elab test model formal synth pnr mutants clean help
+all: lint elab test
+
+help:
+	@echo "targets: lint elab test model formal synth pnr mutants clean"
+
+# Test runs: each dv/mk/*.mk fragment adds to BUILDS and RUNS
+BUILDS :=
+RUNS :=
+include $(sort $(wildcard dv/mk/*.mk))
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@echo "== lint: verilator -Wall"
+	$(VERILATOR) --lint-only -Wall syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_top
+	@echo "== lint: slang"
+	slang --quiet -Weverything -Wno-unused -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_top
+	@echo "== lint: clean"
+
+# Elaborate the whole design in Yosys
+elab:
+	@mkdir -p $(BUILD)/elab
+	bash syn/elab.sh $(BUILD)/elab
+
+# Build one simulation binary per entry of BUILDS
+$(BUILD)/sim/%/V%: FORCE
+	@mkdir -p $(BUILD)/sim/$*
+	@echo "== build $*"
+	@$(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(BUILD)/sim/$* -f dv/builds/$*.f \
+	  --top-module $($*_TOP) -o V$* > $(BUILD)/sim/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/sim/$*/build.log; exit 1; }
+
+FORCE:
+
+# Run every test; known-issue runs are reported but do not fail the target
+test:
+	@rm -rf $(BUILD)/runs && mkdir -p $(BUILD)/runs
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/sim/,$(foreach b,$(BUILDS),$(b)/V$(b)))
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/runs/,$(addsuffix .result,$(RUNS)))
+	@bash dv/scripts/summary.sh $(BUILD)/runs $(RUNS)
+
+$(BUILD)/runs/%.result:
+	@bash dv/scripts/run.sh $* $(BUILD)/sim/$($*_BUILD)/V$($*_BUILD) "$($*_ARGS)" "$($*_XFAIL)" \
+	  "$($*_POST)" $(BUILD)/runs
+
+# Single run by name: make run-NAME
+run-%:
+	@mkdir -p $(BUILD)/runs
+	@$(MAKE) --no-print-directory $(BUILD)/sim/$($*_BUILD)/V$($*_BUILD)
+	@rm -f $(BUILD)/runs/$*.result
+	@$(MAKE) --no-print-directory $(BUILD)/runs/$*.result
+	@cat $(BUILD)/runs/$*.result
+
+model:
+	bash dv/murphi/run.sh $(BUILD)/model
+
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
+
+mutants:
+	bash dv/scripts/mutants.sh $(BUILD)/mutants
+
+synth:
+	bash syn/flow.sh synth $(BUILD)/syn
+
+pnr:
+	bash syn/flow.sh pnr $(BUILD)/syn
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# Run one simulation and record PASS, FAIL, XFAIL or XPASS
+set -u
+name=$1 bin=$2 args=$3 xfail=$4 post=$5 dir=$6
+log=$dir/$name.log
+echo "== run $name"
+status=FAIL
+if [ ! -x "$bin" ]; then
+  echo "missing binary $bin" > "$log"
+else
+  # shellcheck disable=SC2086
+  timeout 1500 "$bin" +verilator+rand+reset+2 +verilator+seed+7 $args +dump_dir=$dir/$name > "$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q -E "^(TEST FAILED|%Error|%Fatal)" "$log"; then
+    status=PASS
+  fi
+  if [ $status = PASS ] && [ -n "$post" ]; then
+    mkdir -p "$dir/$name"
+    if ! (eval "$post") >> "$log" 2>&1; then
+      status=FAIL
+    fi
+  fi
+fi
+if [ -n "$xfail" ]; then
+  if [ $status = PASS ]; then status=XPASS; else status=XFAIL; fi
+fi
+echo "$status" > "$dir/$name.result"
+echo "== $name: $status"
+[ $status = FAIL ] && tail -20 "$log"
+exit 0

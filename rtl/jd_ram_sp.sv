@@ -1,0 +1,39 @@
+// One-port RAM wrapper
+
+module jd_ram_sp #(
+    parameter int unsigned Words = 256,
+    parameter int unsigned Bits = 64,
+    localparam int unsigned AddrWidth = $clog2(Words)
+) (
+    input  logic                 clk_i,
+    input  logic                 ce_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [Bits-1:0]      wdata_i,
+    output logic [Bits-1:0]      rdata_o
+);
+
+  // Map the shape onto a PDK macro
+  if (Words == 256 && Bits == 256) begin : g_256x256
+    fakeram7_256x256 u_macro (
+        .clk(clk_i),
+        .ce_in(ce_i),
+        .we_in(we_i),
+        .addr_in(addr_i),
+        .wd_in(wdata_i),
+        .rd_out(rdata_o)
+    );
+  end else if (Words == 256 && Bits == 64) begin : g_256x64
+    fakeram_256x64 u_macro (
+        .clk(clk_i),
+        .ce_in(ce_i),
+        .we_in(we_i),
+        .addr_in(addr_i),
+        .wd_in(wdata_i),
+        .rd_out(rdata_o)
+    );
+  end else begin : g_unsupported
+    $error("jd_ram_sp: no macro of %0d x %0d", Words, Bits);
+  end
+
+endmodule

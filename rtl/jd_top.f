@@ -1,0 +1,14 @@
+rtl/jd_pkg.sv
+rtl/jd_rst_sync.sv
+rtl/jd_ram_sp.sv
+rtl/jd_adc_capture.sv
+rtl/jd_downconverter.sv
+rtl/jd_phase_demod.sv
+rtl/jd_state_streamer.sv
+rtl/jd_gauge_filter.sv
+rtl/jd_trace_packer.sv
+rtl/jd_time_base.sv
+rtl/jd_pps_servo.sv
+rtl/jd_pulse_scheduler.sv
+rtl/jd_control.sv
+rtl/jd_top.sv
