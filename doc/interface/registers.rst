@@ -1,0 +1,226 @@
+Registers
+=========
+
+The registers sit behind the APB4 slave. Addresses are byte addresses of 32-bit words, so ``paddr_i[1:0]`` must be zero. Every access completes with zero wait states (``pready_o`` is high in every access phase). ``pprot_i`` is ignored.
+
+Access rules
+------------
+
+The access types used in the tables are the following.
+
+========  ==================================================================================
+Type      Behaviour
+========  ==================================================================================
+RW        Read and write. Byte lanes whose ``pstrb_i`` bit is 0 keep their value.
+RO        Read only. A write is ignored and answered with PSLVERR.
+W1C       Read, and a write of 1 clears the bit. A write of 0 leaves it.
+W1S       Write of 1 issues the command. Reads return 0.
+CLR       Read only count. A write of any value clears the counter.
+========  ==================================================================================
+
+PSLVERR is asserted, and a write has no effect, in these cases:
+
+* the address is not in the map, or ``paddr_i[1:0]`` is not zero,
+* a write to an RO register,
+* a write to a shadow configuration register (0x040 to 0x07C) while APPLY is pending,
+* a write to COEF_DATA whose set is the active set while ENABLE is 1, or while APPLY is pending,
+* CMD.STEP while STATUS.STEP_BUSY is 1,
+* CMD.ARM while the scheduler is armed or ENABLE is 0 (the refusal is also reported through IRQ ARM_REFUSED).
+
+Reads of unused bits return 0. Fields wider than their register are given with their bit range. All reset values apply at the release of ``rst_ni``.
+
+General
+-------
+
+=======  ==============  ======  ===========  ==============================================================
+Address  Name            Type    Reset        Fields
+=======  ==============  ======  ===========  ==============================================================
+0x000    ID              RO      0x4A444153   Block identifier
+0x004    VERSION         RO      0x00010000   [31:16] major, [15:0] minor
+0x008    CTRL            RW      0x0          [0] ENABLE
+0x00C    CMD             W1S     0x0          [0] APPLY, [1] ARM, [2] DISARM, [3] STEP, [4] TP_CLEAR
+0x010    STATUS          RO      see below    [0] IDLE, [1] ENABLE, [2] ARMED, [3] APPLY_PENDING, [4] LOCKED, [5] HOLDOVER, [6] REF_LOST, [7] TP_LOCK_X, [8] TP_LOCK_Y, [9] ACTIVE_MF_SET, [10] STEP_BUSY, [11] DAC_BUSY
+0x014    IRQ_STATUS      W1C     0x0          Interrupt sources, see below
+0x018    IRQ_ENABLE      RW      0x0          One enable per IRQ_STATUS bit
+0x01C    APPLY_STATUS    RO      0x0          [0] last APPLY accepted, [1] last APPLY rejected, [7:4] APPLY reason, [8] last ARM accepted, [9] last ARM refused, [15:12] ARM reason
+0x020    PULSE_INDEX_LO  RO      0x0          Grid index of the last launch, bits 31:0
+0x024    PULSE_INDEX_HI  RO      0x0          Bits 47:32
+=======  ==============  ======  ===========  ==============================================================
+
+STATUS.IDLE reads 1 after reset. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set.
+
+The reason fields of APPLY_STATUS hold one bit per failed check: bit 0 period, bit 1 window, bit 2 trace selection, bit 3 field range (listed under `APPLY and arming`_). The ARM reason uses the same bits.
+
+============  =================  ==================================================================
+IRQ bit       Name               Set by
+============  =================  ==================================================================
+0             APPLIED            An APPLY was captured at a launch, or consumed by ARM
+1             REJECTED           An APPLY failed its checks at a launch
+2             ARM_REFUSED        ARM refused by a check, or by the scheduler's time range
+3             STEP_DISARM        A time step beyond the scheduler's range disarmed it
+4             LATE               A record was late
+5             SKIPPED            A read burst was skipped
+6             STALE              A record was stale
+7             DROPPED            A write burst was dropped
+8             RERR               An R error response
+9             BERR               A B error response
+10            HOST_LOST          A sample was lost to a full trace FIFO
+11            TRACE_SKIPPED      A trace could not start
+12            LAUNCH_SKIPPED     A grid point was skipped
+13            FADE               A bin was faded
+14            OVERRANGE          An in-window bin was overranged
+15            REF_LOSS           The reference was declared lost
+16            GLITCH             A reference glitch was rejected
+17            DOUBLED            A second reference edge in one interval
+18            MISSING            A reference edge was missing
+19            OUTSIDE            A reference edge outside the acceptance window
+20            LOCK_GAINED        The servo declared lock
+21            LOCK_LOST          The servo left lock
+22            TP_ERR             The test-pattern checker counted an error
+23            IDLE               STATUS.IDLE rose
+24            TS_NEW             A new reference timestamp was stored
+============  =================  ==================================================================
+
+Shadow configuration
+--------------------
+
+These registers are copied into the configuration ring when a set is applied or armed (see `APPLY and arming`_). A value written here has no effect on the running pulses until then.
+
+=======  ==============  ======  ===========  ==============================================================
+Address  Name            Type    Reset        Fields
+=======  ==============  ======  ===========  ==============================================================
+0x040    PERIOD_NS       RW      491520       [23:0] launch period, whole nanoseconds
+0x044    PERIOD_FRAC     RW      0x0          [31:0] launch period, fraction in 2^-32 ns
+0x048    ROUND_TRIP_NS   RW      0x0          [23:0] fiber round trip in ns (checked, not captured)
+0x04C    WIN_OFFSET      RW      0x0          [21:0] window offset in ADC samples after the launch edge
+0x050    WIN_LENGTH      RW      131072       [17:0] window length in bins
+0x054    STATE_BASE_LO   RW      0x0          [31:12] state area address bits 31:12, [11:0] read 0
+0x058    STATE_BASE_HI   RW      0x0          [7:0] state area address bits 39:32
+0x05C    NCO_INC         RW      0x30000000   [31:0] NCO increment per ADC sample
+0x060    DC_CFG          RW      0x0          [0] MF_SET, [7:4] MF_SHIFT
+0x064    FADE_THRESH     RW      0x0          [31:0] fading threshold on abs(z)
+0x068    GAUGE           RW      0x1          [8:0] gauge length L in bins, 1 to 256
+0x06C    FILTER          RW      0x0          [4:0] HP_K (0 bypass, 4 to 16), [9:8] OUT_MODE, [14:12] AVG_LOG2, [20:16] OUT_SHIFT
+0x070    TRACE_START     RW      0x0          [17:0] first selected bin
+0x074    TRACE_COUNT     RW      131072       [17:0] number of selected bins
+0x078    TRACE_STRIDE    RW      0x1          [17:0] bin stride
+0x07C    GATE_BINS       RW      43           [9:0] launch gate width in serializer bins, 43 to 854
+=======  ==============  ======  ===========  ==============================================================
+
+OUT_MODE is 0 for phase, 1 for strain rate and 2 for raw differential phase. The trace selection fields are checked and travel with every pulse, and a trace carries every bin of the window in this release.
+
+Scheduler and time base
+-----------------------
+
+=======  ==============  ======  ===========  ==============================================================
+Address  Name            Type    Reset        Fields
+=======  ==============  ======  ===========  ==============================================================
+0x080    T0_SEC_LO       RW      0x0          Launch grid origin, TAI seconds bits 31:0
+0x084    T0_SEC_HI       RW      0x0          [15:0] TAI seconds bits 47:32
+0x088    T0_NS           RW      0x0          [29:0] nanoseconds
+0x0A0    ADDEND_NS       RW      0x1          [3:0] time advance per cycle, whole ns
+0x0A4    ADDEND_FRAC     RW      0xE0000000   [31:0] time advance per cycle, 2^-32 ns
+0x0A8    TIME_SEC_LO     RO      0x0          Current TAI seconds bits 31:0. Reading it latches the four TIME registers.
+0x0AC    TIME_SEC_HI     RO      0x0          [15:0] latched seconds bits 47:32
+0x0B0    TIME_NS         RO      0x0          [29:0] latched nanoseconds
+0x0B4    TIME_FRAC       RO      0x0          [31:0] latched fraction
+0x0B8    STEP_SEC_LO     RW      0x0          Commanded step, signed seconds bits 31:0
+0x0BC    STEP_SEC_HI     RW      0x0          [15:0] signed seconds bits 47:32
+0x0C0    STEP_NS         RW      0x0          [30:0] signed nanoseconds, magnitude below 10^9
+0x0C4    STEP_FRAC       RW      0x0          [31:0] fraction in 2^-32 ns, added with the sign of a positive quantity
+0x0C8    REF_INTERVAL    RW      1000000000   [29:0] reference interval in ns, must divide 10^9
+0x0CC    PPS_WIDTH       RW      4267         [15:0] output PPS width in serializer bins
+0x0D0    SER_LATENCY     RW      0x0          [7:0] external serializer latency in serializer bins
+0x0D4    DES_LATENCY     RW      0x0          [7:0] external deserializer latency in serializer bins
+=======  ==============  ======  ===========  ==============================================================
+
+The step is the signed quantity STEP_SEC + STEP_NS·10^-9 + STEP_FRAC·2^-32·10^-9 seconds. The TIME registers return the time of the cycle in which TIME_SEC_LO was read, so a read of a value while it increments is always consistent.
+
+PPS servo
+---------
+
+=======  ==============  ======  ===========  ==============================================================
+Address  Name            Type    Reset        Fields
+=======  ==============  ======  ===========  ==============================================================
+0x100    SERVO_CTRL      RW      0x0          [0] LOOP_EN, [1] DAC_MANUAL
+0x104    DAC_WORD        RW      0x80000      [19:0] DAC word. A write sends it when DAC_MANUAL is 1.
+0x108    DAC_DIV         RW      0x4          [7:0] DAC serial clock divider
+0x10C    GLITCH_MIN      RW      0x8          [7:0] minimum reference pulse width in serializer bins
+0x110    ACCEPT_WIN      RW      1000         [15:0] acceptance window half-width in ns
+0x114    SERVO_KP        RW      0x0          [15:0] proportional gain
+0x118    SERVO_KI        RW      0x0          [15:0] integral gain
+0x11C    LOCK_THRESH     RW      0x0          [15:0] lock threshold on the phase error
+0x120    LOCK_COUNT      RW      0x8          [7:0] consecutive intervals under the threshold for lock
+0x124    LOSS_COUNT      RW      0x3          [7:0] consecutive missing intervals for reference loss
+0x128    REF_TS_SEC_LO   RO      0x0          Last reference timestamp, seconds bits 31:0. Reading it latches the four REF_TS registers.
+0x12C    REF_TS_SEC_HI   RO      0x0          [15:0] latched seconds bits 47:32
+0x130    REF_TS_NS       RO      0x0          [29:0] latched nanoseconds
+0x134    REF_TS_FRAC     RO      0x0          [31:0] latched fraction
+0x138    PHASE_ERR       RO      0x0          Signed phase error of the last interval
+0x13C    DAC_AVG         RO      0x0          [19:0] averaged DAC word
+=======  ==============  ======  ===========  ==============================================================
+
+The loop fields (LOOP_EN, gains, thresholds, counts) are stored and read back. The loop itself is not part of this release, so they have no effect yet.
+
+ADC capture and matched filter
+------------------------------
+
+=======  ==============  ======  ===========  ==============================================================
+Address  Name            Type    Reset        Fields
+=======  ==============  ======  ===========  ==============================================================
+0x180    TRIM_X_OFFSET   RW      0x0          [15:0] signed offset, X
+0x184    TRIM_X_GAIN     RW      0x4000       [15:0] gain, 0x4000 is 1.0, X
+0x188    TRIM_Y_OFFSET   RW      0x0          [15:0] signed offset, Y
+0x18C    TRIM_Y_GAIN     RW      0x4000       [15:0] gain, Y
+0x190    TP_CTRL         RW      0x0          [0] enable the checker, [1] PRBS (0 ramp)
+0x194    TP_ERR_X        RO      0x0          Test-pattern errors, X
+0x198    TP_ERR_Y        RO      0x0          Test-pattern errors, Y
+0x1C0    COEF_ADDR       RW      0x0          [9] set, [8:5] phase, [4:0] tap
+0x1C4    COEF_DATA       W       n/a          [15:0] coefficient. A write stores it at COEF_ADDR and increments COEF_ADDR[8:0].
+=======  ==============  ======  ===========  ==============================================================
+
+The coefficient memory has no reset value, so every phase of a set must be written before the set is used. COEF_DATA reads 0.
+
+Counters
+--------
+
+Every counter is 32 bits wide, saturates at 0xFFFFFFFF and is cleared by a write. A read returns the count as it stood at the start of the access cycle, and an increment in that cycle shows at the next read. A clear in the same cycle as an increment leaves the counter at 1.
+
+=======  =====================  ==========================================
+Address  Name                   Counts
+=======  =====================  ==========================================
+0x200    CNT_LATE               Late bins
+0x204    CNT_SKIPPED            Bins of skipped bursts
+0x208    CNT_STALE              Stale bins
+0x20C    CNT_RERR_BIN           Bins invalidated by an R error
+0x210    CNT_RERR               Read bursts with an error response
+0x214    CNT_DROPPED            Dropped write bursts
+0x218    CNT_BERR               Write bursts with an error response
+0x21C    CNT_FADE               Faded bins
+0x220    CNT_OVERRANGE          Overranged in-window bins
+0x224    CNT_HOST_LOST          Samples lost to the host
+0x228    CNT_TRACE_SKIPPED      Traces that could not start
+0x22C    CNT_LAUNCH_SKIPPED     Skipped grid points
+0x230    CNT_LAUNCHED           Launches
+0x234    CNT_REF_LOSS           Reference losses
+0x238    CNT_GLITCH             Rejected reference glitches
+0x23C    CNT_DOUBLED            Doubled reference edges
+0x240    CNT_MISSING            Missing reference edges
+0x244    CNT_OUTSIDE            Reference edges outside the window
+=======  =====================  ==========================================
+
+APPLY and arming
+----------------
+
+Software writes the shadow configuration and then CMD.APPLY. The set is checked and, at the next launch, captured as the configuration of the pulse after that launch. The launch that captures it is the first launch at least one cycle after the APB write. APPLY_PENDING stays set until then, and writes to the shadow registers are refused while it is set. So an APB write can never meet an APPLY capture, and an APPLY written in the cycle of a launch is captured at the following launch.
+
+The checks are:
+
+#. Period: PERIOD_NS is at least 10,000 and at least ROUND_TRIP_NS.
+#. Window: WIN_LENGTH is a multiple of 32 from 32 to 131,072, and the window fits in the period, that is (WIN_OFFSET + 4·WIN_LENGTH)·15 ≤ 16·PERIOD_NS.
+#. Trace selection: TRACE_COUNT ≥ 1, TRACE_STRIDE ≥ 1 and TRACE_START + (TRACE_COUNT - 1)·TRACE_STRIDE < WIN_LENGTH.
+#. Field range: GAUGE from 1 to 256, HP_K 0 or 4 to 16, OUT_MODE at most 2, AVG_LOG2 at most 4, GATE_BINS from 43 to 854.
+
+A set that passes is applied, APPLY_STATUS reports it and IRQ APPLIED is set. A set that fails leaves the configuration in force, APPLY_STATUS gives the failed checks and IRQ REJECTED is set. Either way APPLY_PENDING clears.
+
+CMD.ARM runs the same checks on the shadow set. When they pass, the set is captured as the first pulse's configuration, the scheduler is armed with T0 and any pending APPLY is consumed (IRQ APPLIED). When they fail, or ENABLE is 0, or the scheduler is already armed, or the scheduler finds T0 outside its range, the arm is refused, APPLY_STATUS gives the reason and IRQ ARM_REFUSED is set. The first pulse after arming is always a reinitialized pulse. CMD.DISARM and clearing ENABLE disarm the scheduler at once.
