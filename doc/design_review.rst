@@ -1,0 +1,109 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The last column names the test or run that covers the case. A run named there is a ``make test`` run unless another target is given, and its result is in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - At a 10 us period, which is not a multiple of the 3.75 ns bin, a window snapped to a fixed slot placed bin b 0, 1.33 or 2.67 ADC samples after its launch in a three-pulse cycle, so the conjugate product compared different speckle.
+     - high
+     - The window start's position within its slot (alignment phase, 0 to 15 serializer bins) selects one of 16 matched-filter phases, so bin b is centred offset + 4b ADC samples after its own launch edge.
+     - ``dr1`` (recovered tone and bin-0 delay per trace)
+   * - DR-2
+     - A late, stale or faded partner bin b-L gave Δ = δ(b) - 0, which entered bin b's high-pass state and was output unflagged for about 2^k pulses.
+     - high
+     - The delay line carries valid and faded bits. When b or b-L is bad, b outputs the invalid code and y is written back unchanged.
+     - ``dr2`` (latency burst with L = 8 and 64, fades)
+   * - DR-3
+     - A persistent write error or a write stall longer than the buffer let the 4-bit tag alias after 16 failed writes, so a 17-pulse-old record was accepted.
+     - high
+     - A 4,096-bit failed-write map, set on drop or B error and cleared on OKAY. A read of a marked burst is stale whatever its tag.
+     - ``streamer_dr3_berr``, ``streamer_dr3_awstall``
+   * - DR-4
+     - A forward step of 0.6 P shortened a launch interval below the round trip, and a step of 2.5 P left the countdown negative and launched on consecutive cycles.
+     - high
+     - Grid points too close to the previous launch are skipped and counted. A negative remainder adds P once per cycle with launches suppressed. A step beyond range disarms with an interrupt.
+     - ``launch_steps``
+   * - DR-5
+     - After disable, new set, enable and arm, the first pulse ran on an unchecked ring entry at the old state base and the old period.
+     - high
+     - Arming checks the shadow set and captures it as the first pulse's configuration, or is refused.
+     - ``arm_newset``
+   * - DR-6
+     - Reset after beat 6 of a 16-beat write burst made the memory attribute the next burst's beats to the old one, so later records landed 20 bins off with a valid tag.
+     - high
+     - The AXI partners are reset with the block. A reset of the block alone follows a drain to IDLE. A reset mid-trace ends the frame without TLAST.
+     - ``dr6``, ``streamer_drain``
+   * - DR-7
+     - The countdown and the time base needed a 51 to 62-bit compare and add in a one-cycle recurrence, and a step chained four carry chains.
+     - medium
+     - Fraction and integer parts held apart with a registered carry, decisions one cycle ahead, steps precomputed and loaded at a known cycle.
+     - ``make synth`` timing of the time base and the scheduler
+   * - DR-8
+     - A 24-bit high-pass state at k = 10 stuck at 511 LSB when the fiber went quiet.
+     - medium
+     - Stored samples reduced to 15 bits, state widened to 30 bits with 8 fraction bits, leak rounded to nearest, y saturated, k from 4 to 16.
+     - ``dr8`` (impulse and 10^4 quiet pulses, SciPy lfilter cross-check)
+   * - DR-9
+     - The formal property "written exactly once" failed within a few bursts because full buffers drop write bursts.
+     - medium
+     - Two property sets: one with no memory assumption (order, no duplicate, every missing record in a counted burst), and exactly-once under stated latency and stall bounds with the depth stated.
+     - Streamer assertions in every streamer run. The SymbiYosys proof is not built yet (known issue).
+   * - DR-10
+     - A trace selection reaching past the window left samples due at the end of the pulse, so the packer misframed or hung.
+     - medium
+     - APPLY rejects count 0, stride 0 and start + (count - 1)·stride ≥ length. The packer closes every started trace before the next header, with an assertion.
+     - ``apply_checks``
+   * - DR-11
+     - The lock and time-error target needs 230 intervals, which at 1 s is 1.2·10^11 cycles, and below 1 ms the offset drifts less than one bin per interval.
+     - medium
+     - The target is measured in the servo testbench at a 1 ms interval, lock within 30 intervals is checked at the top level at 1 ms, and the 1 s interval is not simulated.
+     - Not built yet: the servo loop is a later feature (known issue).
+   * - DR-12
+     - A write-stall run longer than about 190 cycles filled a 2 KB write buffer and dropped bursts at ordinary refresh lengths.
+     - medium
+     - Write buffer of 8 KB (16 bursts, 1.9 us), stall model of 30 % of cycles drawn per cycle plus directed long stalls.
+     - ``streamer_dr12``
+   * - DR-13
+     - The throughput target counted the invalid codes of the reinitialized first pulse and of gauge-edge bins, so it could never pass.
+     - medium
+     - Streamer-invalidated bins have their own trailer field and counters, and the target counts only them over four full pulses after one warm-up pulse.
+     - ``throughput``, ``throughput_ideal``
+   * - DR-14
+     - The reference edge was timestamped two cycles late and the PPS and launch words spent a register and a serializer word before the pin, so PPS out minus reference was +7.5 ns and every launch 16 bins late.
+     - high
+     - The internal input and output latencies are stated, two registers hold the external latencies, timestamps are corrected by the input total and the PPS and launch logic lead by the output total.
+     - ``launch_grid``, ``pps_out``, ``ref_ts``
+   * - R2-1
+     - With the high-pass bypassed and strain rate selected, a steady Δ drove y into saturation after about 40,200 pulses, and strain rate (y minus old y) then read 0 while marked valid.
+     - high
+     - Strain rate is the unsaturated update minus the old y, so in bypass it always equals Δ. Only the value written to the record saturates.
+     - ``gauge`` (strain rate with y held at saturation)
+   * - R2-2
+     - A forward time step under one cycle moved a launch 1 ns early, within the old "less one cycle" allowance, so two full windows needed the same bin slot.
+     - high
+     - The skip rule compares in serializer bins: a grid point fewer than floor(8·P/addend) bins after the previous launch is skipped.
+     - ``launch_steps`` (1 ns forward step with a full window)
+   * - R2-3
+     - A shorter period applied while a longer window was open made the next launch come before the old window closed, and the scheduler and the model could read the rule differently.
+     - medium
+     - The interval from launch n to launch n+1 uses pulse n's period. The new period first applies after the first pulse that uses the new set.
+     - ``period_change``
+   * - R2-4
+     - A trace header could be written into a stalled trace that still owed samples and its trailer.
+     - high
+     - A trace starts only if the previous trailer is queued and the header fits, otherwise it is skipped and counted. The assertion requires closure before the next header.
+     - ``hostbp``
+   * - R2-5
+     - An old write's OKAY cleared the failed-write bit set by later drops of the same burst, so a record 17 pulses old was accepted as HIT.
+     - high
+     - A drop of a burst marks any older pending write of that burst as superseded, and a superseded write's OKAY leaves the bit set.
+     - ``streamer_superseded``
