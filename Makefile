@@ -82,3 +82,7 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)
+
+# Name the build of a run, for the mutant script
+print-build-%:
+	@echo $($*_BUILD)

@@ -1,0 +1,77 @@
+#!/usr/bin/env bash
+# Apply each mutant of the table to a copy of the tree and run its test
+#
+# These are deliberate test bugs. A mutant is killed when its test fails,
+# including by the testbench's cycle watchdog. A build error or a wall-clock
+# time-out is not a kill and fails this target. Rows whose test column is
+# "pending" belong to units whose tests do not pass yet and are listed, not run.
+set -uo pipefail
+out=$(realpath -m "${1:-build/mutants}")
+table=dv/mutants.tsv
+jobs=${MUTANT_JOBS:-4}
+mkdir -p "$out"
+[ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 out=$7
+  local copy=$out/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
+  local text
+  text=$(sed -n "${line}p" "$copy/$file")
+  if [[ "$text" != *"$old"* ]]; then
+    echo "$id ERROR line gone ($file:$line)" > "$out/$id.result"
+    return
+  fi
+  OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
+    'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
+  if ! make -C "$copy" --no-print-directory BUILD=build "build/sim/$(make -C "$copy" -s --no-print-directory print-build-$test)/V$(make -C "$copy" -s --no-print-directory print-build-$test)" > "$out/$id.build.log" 2>&1; then
+    echo "$id ERROR build failed" > "$out/$id.result"
+    return
+  fi
+  make -C "$copy" --no-print-directory BUILD=build "run-$test" > "$out/$id.run.log" 2>&1
+  local status
+  status=$(cat "$copy/build/runs/$test.result" 2>/dev/null || echo MISSING)
+  case $status in
+    FAIL)
+      if grep -q "timeout\|Terminated" "$copy/build/runs/$test.log" && ! grep -q "watchdog" "$copy/build/runs/$test.log"; then
+        echo "$id ERROR wall-clock time-out" > "$out/$id.result"
+      else
+        echo "$id KILLED by $test" > "$out/$id.result"
+      fi ;;
+    PASS) echo "$id SURVIVED $test" > "$out/$id.result" ;;
+    *) echo "$id ERROR run status $status" > "$out/$id.result" ;;
+  esac
+  rm -rf "$copy/build/sim"
+}
+export -f run_one
+
+echo "== mutants: deliberate test bugs from $table"
+tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test waiver; do
+  if [ "$test" = "pending" ]; then
+    echo "$id PENDING unit tests not passing yet" > "$out/$id.result"
+    continue
+  fi
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$out"
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+
+killed=0 survived=0 errors=0 pending=0 waived=0
+while IFS=$'\t' read -r id file line kind old new test waiver; do
+  [ "$id" = id ] && continue
+  result=$(cat "$out/$id.result" 2>/dev/null || echo "$id ERROR no result")
+  if [[ "$result" == *SURVIVED* ]] && [ -n "${waiver:-}" ]; then
+    result="$result (waived: $waiver)"
+    waived=$((waived + 1))
+  fi
+  echo "$result"
+  case $result in
+    *KILLED*) killed=$((killed + 1)) ;;
+    *waived*) ;;
+    *SURVIVED*) survived=$((survived + 1)) ;;
+    *PENDING*) pending=$((pending + 1)) ;;
+    *) errors=$((errors + 1)) ;;
+  esac
+done < "$table"
+echo "mutants: $killed killed, $survived survived, $waived waived, $errors errors, $pending pending"
+[ $survived -eq 0 ] && [ $errors -eq 0 ] && [ $waived -le 2 ]
