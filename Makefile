@@ -28,7 +28,7 @@ lint:
 	@echo "== lint: verilator -Wall"
 	$(VERILATOR) --lint-only -Wall syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_top
 	@echo "== lint: slang"
-	slang --quiet -Weverything -Wno-unused -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_top
+	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_top
 	@echo "== lint: clean"
 
 # Elaborate the whole design in Yosys

@@ -3,7 +3,7 @@
 module jd_ram_sp #(
     parameter int unsigned Words = 256,
     parameter int unsigned Bits = 64,
-    localparam int unsigned AddrWidth = $clog2(Words)
+    localparam int unsigned AddrWidth = unsigned'($clog2(Words))
 ) (
     input  logic                 clk_i,
     input  logic                 ce_i,
