@@ -37,12 +37,15 @@ elab:
 	bash syn/elab.sh $(BUILD)/elab
 
 # Build one simulation binary per entry of BUILDS
-$(BUILD)/sim/%/V%: FORCE
-	@mkdir -p $(BUILD)/sim/$*
-	@echo "== build $*"
-	@$(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(BUILD)/sim/$* -f dv/builds/$*.f \
-	  --top-module $($*_TOP) -o V$* > $(BUILD)/sim/$*/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/sim/$*/build.log; exit 1; }
+define build_rule
+$(BUILD)/sim/$(1)/V$(1): FORCE
+	@mkdir -p $(BUILD)/sim/$(1)
+	@echo "== build $(1)"
+	@$(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(BUILD)/sim/$(1) -f dv/builds/$(1).f \
+	  --top-module $($(1)_TOP) -o V$(1) > $(BUILD)/sim/$(1)/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/sim/$(1)/build.log; exit 1; }
+endef
+$(foreach b,$(BUILDS),$(eval $(call build_rule,$(b))))
 
 FORCE:
 

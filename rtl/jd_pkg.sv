@@ -215,7 +215,7 @@ package jd_pkg;
     logic signed [StepWidth-1:0] step;
     logic [PhaseWidth-1:0] phase;
     logic [MagWidth-1:0] mag;
-    logic [ExpWidth-1:0] mag_exp;
+    logic signed [ExpWidth-1:0] mag_exp;
     record_t record;
   } demod_bin_t;
 

@@ -3,6 +3,8 @@ rtl/jd_rst_sync.sv
 rtl/jd_ram_sp.sv
 rtl/jd_adc_capture.sv
 rtl/jd_downconverter.sv
+rtl/jd_demod_pkg.sv
+rtl/jd_demod_cordic.sv
 rtl/jd_phase_demod.sv
 rtl/jd_state_streamer.sv
 rtl/jd_gauge_filter.sv
