@@ -1,5 +1,7 @@
 // Control and status registers
 
+// The reset also disables the assertions
+// verilator lint_off SYNCASYNCNET
 module jd_control (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -40,19 +42,498 @@ module jd_control (
     output logic                                  irq_o
 );
 
-  // Placeholder body until the unit lands
-  assign pready_o = 1'b1;
-  assign prdata_o = '0;
-  assign pslverr_o = 1'b0;
-  assign ring_o = '0;
-  assign ring_cur_idx_o = '0;
-  assign enable_o = 1'b0;
-  assign cap_regs_o = '0;
-  assign coef_wr_o = '0;
-  assign tb_regs_o = '0;
-  assign sw_step_o = '0;
-  assign sched_cmd_o = '0;
-  assign servo_regs_o = '0;
-  assign irq_o = 1'b0;
+  import jd_pkg::*;
+  import jd_ctrl_pkg::*;
+
+`ifndef SYNTHESIS
+  `define JD_CTRL_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+    else $error("%m: %s failed", `"name`");
+`else
+  `define JD_CTRL_ASSERT(name, prop)
+`endif
+
+  localparam int unsigned CoefAddrWidth = 10;
+  localparam int unsigned CoefIndexWidth = 9;
+
+  // APB transfer state
+  logic ready_q;
+  logic capture;
+  logic access;
+  logic write_en;
+  reg_addr_t addr_q;
+  reg_data_t rdata_q;
+  logic error_q;
+  logic write_ok_q;
+  logic arm_refuse_q;
+
+  // Register storage
+  reg_data_t [NumRw-1:0] rw_q;
+  logic [CoefAddrWidth-1:0] coef_addr_q;
+  logic [NumIrqs-1:0] irq_status_q;
+  logic irq_q;
+  logic idle_q;
+  logic drain_q;
+  tai_t time_latch_q;
+  tai_t ref_ts_latch_q;
+
+  // Command pulses
+  coef_wr_t coef_wr_q;
+  logic step_q;
+  logic disarm_q;
+  logic tp_clear_q;
+  logic dac_write_q;
+
+  // Setup decode
+  reg_data_t read_data;
+  logic read_hit;
+  logic write_error;
+  logic arm_refuse;
+  logic [4:0] cmd_bits;
+  logic [NumCounters-1:0][CountWidth-1:0] count_next;
+
+  // Access actions
+  reg_data_t byte_mask;
+  reg_data_t write_bits;
+  logic [4:0] cmd;
+  logic shadow_write;
+  logic enable_clear;
+  logic cancel;
+  logic [NumCounters-1:0] counter_event;
+  logic [NumCounters-1:0] counter_clear;
+  logic [NumIrqs-1:0] irq_event;
+  logic [NumIrqs-1:0] irq_clear;
+  logic [NumIrqs-1:0] irq_status_d;
+  logic [NumIrqs-1:0] irq_enable_d;
+  logic idle_now;
+
+  // Ring side
+  cfg_t shadow;
+  logic apply_pending;
+  logic arm_busy;
+  logic active_mf_set;
+  logic [15:0] apply_status;
+  logic applied;
+  logic rejected;
+  logic arm_refused;
+  logic sched_arm;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, servo_status_i.ts_valid, launch_i.ser_bin};
+
+  // Accept no transfer until reset has been released
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign capture  = psel_i && (!penable_i || !ready_q);
+  assign access   = psel_i && penable_i && ready_q;
+  assign write_en = access && pwrite_i && write_ok_q;
+
+  // Keep command bits of strobed lanes only
+  assign cmd_bits = pstrb_i[0] ? pwdata_i[4:0] : '0;
+
+  // Decode the read data and the errors in the setup cycle
+  always_comb begin
+    read_data = '0;
+    read_hit  = 1'b1;
+    case (paddr_i)
+      AddrId: read_data = IdValue;
+      AddrVersion: read_data = VersionValue;
+      AddrCmd: read_data = '0;
+      AddrStatus: begin
+        read_data[0]  = idle_q;
+        read_data[1]  = rw_q[RwCtrl][0];
+        read_data[2]  = sched_status_i.armed;
+        read_data[3]  = apply_pending;
+        read_data[4]  = servo_status_i.locked;
+        read_data[5]  = servo_status_i.holdover;
+        read_data[6]  = servo_status_i.ref_lost;
+        read_data[7]  = cap_status_i.tp_lock_x;
+        read_data[8]  = cap_status_i.tp_lock_y;
+        read_data[9]  = active_mf_set;
+        read_data[10] = step_busy_i;
+        read_data[11] = servo_status_i.dac_busy;
+      end
+      AddrIrqStatus: read_data = 32'(irq_status_q);
+      AddrApplyStatus: read_data = 32'(apply_status);
+      AddrPulseIndexLo: read_data = sched_status_i.pulse_index[31:0];
+      AddrPulseIndexHi: read_data = 32'(sched_status_i.pulse_index[47:32]);
+      AddrTimeSecLo: read_data = time_i.sec[31:0];
+      AddrTimeSecHi: read_data = 32'(time_latch_q.sec[SecWidth-1:32]);
+      AddrTimeNs: read_data = 32'(time_latch_q.ns);
+      AddrTimeFrac: read_data = time_latch_q.frac;
+      AddrRefTsSecLo: read_data = servo_status_i.ref_ts.sec[31:0];
+      AddrRefTsSecHi: read_data = 32'(ref_ts_latch_q.sec[SecWidth-1:32]);
+      AddrRefTsNs: read_data = 32'(ref_ts_latch_q.ns);
+      AddrRefTsFrac: read_data = ref_ts_latch_q.frac;
+      AddrPhaseErr: read_data = unsigned'(servo_status_i.phase_err);
+      AddrDacAvg: read_data = 32'(servo_status_i.dac_avg);
+      AddrTpErrX: read_data = cap_status_i.tp_err_x;
+      AddrTpErrY: read_data = cap_status_i.tp_err_y;
+      AddrCoefAddr: read_data = 32'(coef_addr_q);
+      AddrCoefData: read_data = '0;
+      default: read_hit = 1'b0;
+    endcase
+
+    // Plain read-write registers
+    for (int unsigned i = 0; i < NumRw; i++) begin
+      if (paddr_i == RwTable[i].addr) begin
+        read_data = rw_q[i];
+        read_hit  = 1'b1;
+      end
+    end
+
+    // Counters return the count that the access cycle will see
+    for (int unsigned i = 0; i < NumCounters; i++) begin
+      if (paddr_i == AddrCounterBase + reg_addr_t'(4 * i)) begin
+        read_data = count_next[i];
+        read_hit  = 1'b1;
+      end
+    end
+  end
+
+  // Refuse an ARM that cannot start
+  assign arm_refuse = cmd_bits[CmdArm] && (!rw_q[RwCtrl][0] || sched_status_i.armed || arm_busy);
+
+  // Find writes that must be refused
+  always_comb begin
+    write_error = 1'b0;
+    case (paddr_i)
+      AddrId, AddrVersion, AddrStatus, AddrApplyStatus, AddrPulseIndexLo, AddrPulseIndexHi,
+      AddrTimeSecLo, AddrTimeSecHi, AddrTimeNs, AddrTimeFrac, AddrRefTsSecLo, AddrRefTsSecHi,
+      AddrRefTsNs, AddrRefTsFrac, AddrPhaseErr, AddrDacAvg, AddrTpErrX, AddrTpErrY:
+      write_error = 1'b1;
+      AddrCmd: write_error = arm_refuse || (cmd_bits[CmdStep] && step_busy_i);
+      AddrCoefData:
+      write_error = apply_pending || (coef_addr_q[CoefIndexWidth] == active_mf_set
+          && rw_q[RwCtrl][0]);
+      default: begin
+        if (paddr_i >= AddrShadowFirst && paddr_i <= AddrShadowLast) begin
+          write_error = apply_pending;
+        end
+      end
+    endcase
+  end
+
+  // Register the setup decode for the access cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_q <= '0;
+      rdata_q <= '0;
+      error_q <= 1'b0;
+      write_ok_q <= 1'b0;
+      arm_refuse_q <= 1'b0;
+    end else if (capture) begin
+      addr_q <= paddr_i;
+      rdata_q <= pwrite_i || !read_hit ? '0 : read_data;
+      error_q <= !read_hit || (pwrite_i && write_error);
+      write_ok_q <= read_hit && !write_error;
+      arm_refuse_q <= pwrite_i && paddr_i == AddrCmd && arm_refuse;
+    end
+  end
+
+  assign pready_o  = ready_q;
+  assign prdata_o  = rdata_q;
+  assign pslverr_o = error_q;
+
+  // Latch the wide time values on a read of their low word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_latch_q   <= '0;
+      ref_ts_latch_q <= '0;
+    end else if (capture && !pwrite_i) begin
+      if (paddr_i == AddrTimeSecLo) time_latch_q <= time_i;
+      if (paddr_i == AddrRefTsSecLo) ref_ts_latch_q <= servo_status_i.ref_ts;
+    end
+  end
+
+  // Merge the strobed byte lanes
+  always_comb begin
+    for (int unsigned b = 0; b < ApbDataWidth / 8; b++) begin
+      byte_mask[8*b+:8] = {8{pstrb_i[b]}};
+    end
+  end
+
+  assign write_bits = pwdata_i & byte_mask;
+  assign cmd = write_en && addr_q == AddrCmd ? write_bits[4:0] : '0;
+
+  // Write the plain registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumRw; i++) begin
+        rw_q[i] <= RwTable[i].reset;
+      end
+    end else if (write_en) begin
+      for (int unsigned i = 0; i < NumRw; i++) begin
+        if (addr_q == RwTable[i].addr) begin
+          rw_q[i] <= ((rw_q[i] & ~byte_mask) | write_bits) & RwTable[i].mask;
+        end
+      end
+    end
+  end
+
+  assign shadow_write = write_en && addr_q >= AddrShadowFirst && addr_q <= AddrShadowLast;
+  assign enable_clear = write_en && addr_q == AddrCtrl && pstrb_i[0] && !pwdata_i[0]
+      && rw_q[RwCtrl][0];
+  assign cancel = enable_clear || cmd[CmdDisarm];
+
+  // Write coefficients into the addressed set and step the address
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_addr_q <= '0;
+      coef_wr_q   <= '0;
+    end else begin
+      coef_wr_q.valid <= 1'b0;
+      if (write_en && addr_q == AddrCoefAddr) begin
+        coef_addr_q <= ((coef_addr_q & ~byte_mask[CoefAddrWidth-1:0])
+            | write_bits[CoefAddrWidth-1:0]);
+      end else if (write_en && addr_q == AddrCoefData) begin
+        coef_wr_q.valid <= 1'b1;
+        coef_wr_q.set <= coef_addr_q[CoefIndexWidth];
+        coef_wr_q.phase <= coef_addr_q[CoefIndexWidth-1:5];
+        coef_wr_q.tap <= coef_addr_q[4:0];
+        coef_wr_q.data <= signed'(pwdata_i[CoefWidth-1:0]);
+        coef_addr_q[CoefIndexWidth-1:0] <= coef_addr_q[CoefIndexWidth-1:0] + 1'b1;
+      end
+    end
+  end
+
+  // Issue command pulses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= 1'b0;
+      disarm_q <= 1'b0;
+      tp_clear_q <= 1'b0;
+      dac_write_q <= 1'b0;
+    end else begin
+      step_q <= cmd[CmdStep];
+      disarm_q <= cancel;
+      tp_clear_q <= cmd[CmdTpClear];
+      dac_write_q <= write_en && addr_q == AddrDacWord && rw_q[RwServoCtrl][1];
+    end
+  end
+
+  // Assemble the shadow set
+  always_comb begin
+    shadow.period_ns = rw_q[RwPeriodNs][PeriodNsWidth-1:0];
+    shadow.period_frac = rw_q[RwPeriodFrac];
+    shadow.win_offset = rw_q[RwWinOffset][OffsetWidth-1:0];
+    shadow.win_length = rw_q[RwWinLength][LenWidth-1:0];
+    shadow.state_base = {rw_q[RwStateBaseHi][7:0], rw_q[RwStateBaseLo][31:12]};
+    shadow.nco_inc = rw_q[RwNcoInc];
+    shadow.mf_set = rw_q[RwDcCfg][0];
+    shadow.mf_shift = rw_q[RwDcCfg][7:4];
+    shadow.fade_thresh = rw_q[RwFadeThresh];
+    shadow.gauge = rw_q[RwGauge][8:0];
+    shadow.hp_k = rw_q[RwFilter][4:0];
+    shadow.out_mode = out_mode_e'(rw_q[RwFilter][9:8]);
+    shadow.avg_log2 = rw_q[RwFilter][14:12];
+    shadow.out_shift = rw_q[RwFilter][20:16];
+    shadow.trace_start = rw_q[RwTraceStart][LenWidth-1:0];
+    shadow.trace_count = rw_q[RwTraceCount][LenWidth-1:0];
+    shadow.trace_stride = rw_q[RwTraceStride][LenWidth-1:0];
+    shadow.gate_bins = rw_q[RwGateBins][9:0];
+  end
+
+  // Sequence APPLY, ARM and the ring
+  jd_ctrl_ring u_ring (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .shadow_i(shadow),
+      .round_trip_ns_i(rw_q[RwRoundTripNs][PeriodNsWidth-1:0]),
+      .shadow_write_i(shadow_write),
+      .apply_i(cmd[CmdApply]),
+      .arm_i(cmd[CmdArm]),
+      .arm_reject_i(access && pwrite_i && arm_refuse_q),
+      .cancel_i(cancel),
+      .launch_valid_i(launch_i.valid),
+      .launch_idx_i(launch_i.ring_idx),
+      .sched_arm_refused_i(sched_events_i.arm_refused),
+      .ring_o(ring_o),
+      .ring_cur_idx_o(ring_cur_idx_o),
+      .sched_arm_o(sched_arm),
+      .apply_pending_o(apply_pending),
+      .arm_busy_o(arm_busy),
+      .active_mf_set_o(active_mf_set),
+      .apply_status_o(apply_status),
+      .applied_o(applied),
+      .rejected_o(rejected),
+      .arm_refused_o(arm_refused)
+  );
+
+  // Map events onto counters
+  always_comb begin
+    counter_event = '0;
+    counter_event[CntLate] = stream_events_i.late;
+    counter_event[CntSkipped] = stream_events_i.skipped;
+    counter_event[CntStale] = stream_events_i.stale;
+    counter_event[CntRerrBin] = stream_events_i.rerr_bin;
+    counter_event[CntRerr] = stream_events_i.rerr;
+    counter_event[CntDropped] = stream_events_i.dropped;
+    counter_event[CntBerr] = stream_events_i.berr;
+    counter_event[CntFade] = demod_events_i.fade;
+    counter_event[CntOverrange] = cap_events_i.ovr_bin;
+    counter_event[CntHostLost] = packer_events_i.host_lost;
+    counter_event[CntTraceSkipped] = packer_events_i.trace_skipped;
+    counter_event[CntLaunchSkipped] = sched_events_i.launch_skipped;
+    counter_event[CntLaunched] = sched_events_i.launched;
+    counter_event[CntRefLoss] = servo_events_i.ref_loss;
+    counter_event[CntGlitch] = servo_events_i.glitch;
+    counter_event[CntDoubled] = servo_events_i.doubled;
+    counter_event[CntMissing] = servo_events_i.missing;
+    counter_event[CntOutside] = servo_events_i.outside;
+  end
+
+  // Clear a counter on any write to it
+  always_comb begin
+    for (int unsigned i = 0; i < NumCounters; i++) begin
+      counter_clear[i] = write_en && addr_q == AddrCounterBase + reg_addr_t'(4 * i);
+    end
+  end
+
+  jd_ctrl_counters #(
+      .Count(NumCounters),
+      .Width(CountWidth)
+  ) u_counters (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .event_i(counter_event),
+      .clear_i(counter_clear),
+      .count_next_o(count_next)
+  );
+
+  // Map events onto interrupt sources
+  assign idle_now = !rw_q[RwCtrl][0] && cap_idle_i && stream_idle_i && packer_idle_i;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IrqApplied] = applied;
+    irq_event[IrqRejected] = rejected;
+    irq_event[IrqArmRefused] = arm_refused || sched_events_i.arm_refused
+        || (access && pwrite_i && arm_refuse_q);
+    irq_event[IrqStepDisarm] = sched_events_i.step_disarm;
+    irq_event[IrqLate] = stream_events_i.late;
+    irq_event[IrqSkipped] = stream_events_i.skipped;
+    irq_event[IrqStale] = stream_events_i.stale;
+    irq_event[IrqDropped] = stream_events_i.dropped;
+    irq_event[IrqRerr] = stream_events_i.rerr;
+    irq_event[IrqBerr] = stream_events_i.berr;
+    irq_event[IrqHostLost] = packer_events_i.host_lost;
+    irq_event[IrqTraceSkipped] = packer_events_i.trace_skipped;
+    irq_event[IrqLaunchSkipped] = sched_events_i.launch_skipped;
+    irq_event[IrqFade] = demod_events_i.fade;
+    irq_event[IrqOverrange] = cap_events_i.ovr_bin;
+    irq_event[IrqRefLoss] = servo_events_i.ref_loss;
+    irq_event[IrqGlitch] = servo_events_i.glitch;
+    irq_event[IrqDoubled] = servo_events_i.doubled;
+    irq_event[IrqMissing] = servo_events_i.missing;
+    irq_event[IrqOutside] = servo_events_i.outside;
+    irq_event[IrqLockGained] = servo_events_i.lock_gained;
+    irq_event[IrqLockLost] = servo_events_i.lock_lost;
+    irq_event[IrqTpErr] = cap_events_i.tp_err;
+    irq_event[IrqIdle] = idle_now && !idle_q && drain_q;
+    irq_event[IrqTsNew] = servo_events_i.ts_new;
+  end
+
+  // Clear on a written 1, but let a new event win
+  assign irq_clear = write_en && addr_q == AddrIrqStatus ? write_bits[NumIrqs-1:0] : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
+  assign irq_enable_d = write_en && addr_q == AddrIrqEnable
+      ? write_bits[NumIrqs-1:0] | (rw_q[RwIrqEnable][NumIrqs-1:0] & ~byte_mask[NumIrqs-1:0])
+      : rw_q[RwIrqEnable][NumIrqs-1:0];
+
+  // Report IDLE only at the end of a drain, not when the units leave reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+    end else if (rw_q[RwCtrl][0]) begin
+      drain_q <= 1'b1;
+    end else if (idle_now) begin
+      drain_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_q <= 1'b0;
+      idle_q <= 1'b1;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_q <= |(irq_status_d & irq_enable_d);
+      idle_q <= idle_now;
+    end
+  end
+
+  // Drive the unit registers
+  assign enable_o = rw_q[RwCtrl][0];
+
+  always_comb begin
+    cap_regs_o.x_offset = signed'(rw_q[RwTrimXOffset][15:0]);
+    cap_regs_o.x_gain = rw_q[RwTrimXGain][15:0];
+    cap_regs_o.y_offset = signed'(rw_q[RwTrimYOffset][15:0]);
+    cap_regs_o.y_gain = rw_q[RwTrimYGain][15:0];
+    cap_regs_o.tp_enable = rw_q[RwTpCtrl][0];
+    cap_regs_o.tp_prbs = rw_q[RwTpCtrl][1];
+    cap_regs_o.tp_clear = tp_clear_q;
+  end
+
+  assign coef_wr_o = coef_wr_q;
+
+  always_comb begin
+    tb_regs_o.addend.ns = rw_q[RwAddendNs][AddendNsWidth-1:0];
+    tb_regs_o.addend.frac = rw_q[RwAddendFrac];
+    tb_regs_o.ref_interval = rw_q[RwRefInterval][NsWidth-1:0];
+    tb_regs_o.pps_width = rw_q[RwPpsWidth][15:0];
+    tb_regs_o.ser_latency = rw_q[RwSerLatency][ExtLatencyWidth-1:0];
+    tb_regs_o.des_latency = rw_q[RwDesLatency][ExtLatencyWidth-1:0];
+  end
+
+  always_comb begin
+    sw_step_o.valid = step_q;
+    sw_step_o.sec = signed'({rw_q[RwStepSecHi][15:0], rw_q[RwStepSecLo]});
+    sw_step_o.ns = signed'(rw_q[RwStepNs][NsWidth:0]);
+    sw_step_o.frac = rw_q[RwStepFrac];
+  end
+
+  always_comb begin
+    sched_cmd_o.arm = sched_arm;
+    sched_cmd_o.disarm = disarm_q;
+    sched_cmd_o.t0_sec = {rw_q[RwT0SecHi][15:0], rw_q[RwT0SecLo]};
+    sched_cmd_o.t0_ns = rw_q[RwT0Ns][NsWidth-1:0];
+  end
+
+  always_comb begin
+    servo_regs_o.loop_en = rw_q[RwServoCtrl][0];
+    servo_regs_o.dac_manual = rw_q[RwServoCtrl][1];
+    servo_regs_o.dac_write = dac_write_q;
+    servo_regs_o.dac_word = rw_q[RwDacWord][DacWidth-1:0];
+    servo_regs_o.dac_div = rw_q[RwDacDiv][7:0];
+    servo_regs_o.glitch_min = rw_q[RwGlitchMin][7:0];
+    servo_regs_o.accept_win = rw_q[RwAcceptWin][15:0];
+    servo_regs_o.kp = rw_q[RwServoKp][15:0];
+    servo_regs_o.ki = rw_q[RwServoKi][15:0];
+    servo_regs_o.lock_thresh = rw_q[RwLockThresh][15:0];
+    servo_regs_o.lock_count = rw_q[RwLockCount][7:0];
+    servo_regs_o.loss_count = rw_q[RwLossCount][7:0];
+  end
+
+  assign irq_o = irq_q;
+
+  // Check the APB slave
+  `JD_CTRL_ASSERT(a_ready_held, pready_o |=> pready_o)
+  `JD_CTRL_ASSERT(a_addr_stable, psel_i && penable_i |-> paddr_i == addr_q)
+  `JD_CTRL_ASSERT(a_access_follows_setup, psel_i && !penable_i |=> psel_i && penable_i)
+  `JD_CTRL_ASSERT(a_one_command_pulse, step_q |=> !step_q)
+  `JD_CTRL_ASSERT(a_arm_only_enabled, sched_cmd_o.arm |-> enable_o)
+  `JD_CTRL_ASSERT(a_irq_level, irq_o == |(irq_status_q & rw_q[RwIrqEnable][NumIrqs-1:0]))
+  `JD_CTRL_ASSERT(a_shadow_frozen, apply_pending |-> !shadow_write)
+
+  `undef JD_CTRL_ASSERT
 
 endmodule

@@ -12,5 +12,9 @@ rtl/jd_trace_packer.sv
 rtl/jd_time_base.sv
 rtl/jd_pps_servo.sv
 rtl/jd_pulse_scheduler.sv
+rtl/jd_ctrl_pkg.sv
+rtl/jd_ctrl_counters.sv
+rtl/jd_ctrl_check.sv
+rtl/jd_ctrl_ring.sv
 rtl/jd_control.sv
 rtl/jd_top.sv

@@ -1,7 +1,7 @@
 Registers
 =========
 
-The registers sit behind the APB4 slave. Addresses are byte addresses of 32-bit words, so ``paddr_i[1:0]`` must be zero. Every access completes with zero wait states (``pready_o`` is high in every access phase). ``pprot_i`` is ignored.
+The registers sit behind the APB4 slave. Addresses are byte addresses of 32-bit words, so ``paddr_i[1:0]`` must be zero. Once the block has left reset, every access completes with zero wait states (``pready_o`` is high in every access phase). While the block is in reset ``pready_o`` is low, so an access started in the first cycles after ``rst_ni`` rises waits until the block has left reset. The address is decoded in the setup cycle. ``pprot_i`` is ignored.
 
 Access rules
 ------------
@@ -13,9 +13,9 @@ Type      Behaviour
 ========  ==================================================================================
 RW        Read and write. Byte lanes whose ``pstrb_i`` bit is 0 keep their value.
 RO        Read only. A write is ignored and answered with PSLVERR.
-W1C       Read, and a write of 1 clears the bit. A write of 0 leaves it.
-W1S       Write of 1 issues the command. Reads return 0.
-CLR       Read only count. A write of any value clears the counter.
+W1C       Read, and a write of 1 in a strobed byte lane clears the bit. A write of 0 leaves it.
+W1S       Write of 1 in a strobed byte lane issues the command. Reads return 0.
+CLR       Read only count. A write of any value clears the counter, whatever ``pstrb_i`` holds.
 ========  ==================================================================================
 
 PSLVERR is asserted, and a write has no effect, in these cases:
@@ -23,9 +23,11 @@ PSLVERR is asserted, and a write has no effect, in these cases:
 * the address is not in the map, or ``paddr_i[1:0]`` is not zero,
 * a write to an RO register,
 * a write to a shadow configuration register (0x040 to 0x07C) while APPLY is pending,
-* a write to COEF_DATA whose set is the active set while ENABLE is 1, or while APPLY is pending,
+* a write to COEF_DATA while APPLY is pending, or while ENABLE is 1 and COEF_ADDR's set is the active set,
 * CMD.STEP while STATUS.STEP_BUSY is 1,
 * CMD.ARM while the scheduler is armed or ENABLE is 0 (the refusal is also reported through IRQ ARM_REFUSED).
+
+A CMD write of which one bit is refused is refused as a whole.
 
 Reads of unused bits return 0. Fields wider than their register are given with their bit range. All reset values apply at the release of ``rst_ni``.
 
@@ -49,7 +51,7 @@ Address  Name            Type    Reset        Fields
 
 STATUS.IDLE reads 1 after reset. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set.
 
-The reason fields of APPLY_STATUS hold one bit per failed check: bit 0 period, bit 1 window, bit 2 trace selection, bit 3 field range (listed under `APPLY and arming`_). The ARM reason uses the same bits.
+The reason fields of APPLY_STATUS hold one bit per failed check: bit 0 period, bit 1 window, bit 2 trace selection, bit 3 field range (listed under `APPLY and arming`_). The ARM reason uses the same bits. An ARM refused because ENABLE is 0, because the scheduler is armed or because the scheduler finds T0 out of its range reports the reason 0.
 
 ============  =================  ==================================================================
 IRQ bit       Name               Set by
@@ -77,7 +79,7 @@ IRQ bit       Name               Set by
 20            LOCK_GAINED        The servo declared lock
 21            LOCK_LOST          The servo left lock
 22            TP_ERR             The test-pattern checker counted an error
-23            IDLE               STATUS.IDLE rose
+23            IDLE               STATUS.IDLE rose after ENABLE was cleared
 24            TS_NEW             A new reference timestamp was stored
 ============  =================  ==================================================================
 
@@ -120,7 +122,7 @@ Address  Name            Type    Reset        Fields
 0x088    T0_NS           RW      0x0          [29:0] nanoseconds
 0x0A0    ADDEND_NS       RW      0x1          [3:0] time advance per cycle, whole ns
 0x0A4    ADDEND_FRAC     RW      0xE0000000   [31:0] time advance per cycle, 2^-32 ns
-0x0A8    TIME_SEC_LO     RO      0x0          Current TAI seconds bits 31:0. Reading it latches the four TIME registers.
+0x0A8    TIME_SEC_LO     RO      0x0          TAI seconds bits 31:0. Reading it latches the four TIME registers.
 0x0AC    TIME_SEC_HI     RO      0x0          [15:0] latched seconds bits 47:32
 0x0B0    TIME_NS         RO      0x0          [29:0] latched nanoseconds
 0x0B4    TIME_FRAC       RO      0x0          [31:0] latched fraction
@@ -134,7 +136,7 @@ Address  Name            Type    Reset        Fields
 0x0D4    DES_LATENCY     RW      0x0          [7:0] external deserializer latency in serializer bins
 =======  ==============  ======  ===========  ==============================================================
 
-The step is the signed quantity STEP_SEC + STEP_NS·10^-9 + STEP_FRAC·2^-32·10^-9 seconds. The TIME registers return the time of the cycle in which TIME_SEC_LO was read, so a read of a value while it increments is always consistent.
+The step is the signed quantity STEP_SEC + STEP_NS·10^-9 + STEP_FRAC·2^-32·10^-9 seconds. The TIME registers return the time of the setup cycle of the TIME_SEC_LO read, that is ``time`` one cycle before the access phase. All four come from that one cycle, so a read of a value while it increments is always consistent.
 
 PPS servo
 ---------
@@ -176,7 +178,7 @@ Address  Name            Type    Reset        Fields
 0x194    TP_ERR_X        RO      0x0          Test-pattern errors, X
 0x198    TP_ERR_Y        RO      0x0          Test-pattern errors, Y
 0x1C0    COEF_ADDR       RW      0x0          [9] set, [8:5] phase, [4:0] tap
-0x1C4    COEF_DATA       W       n/a          [15:0] coefficient. A write stores it at COEF_ADDR and increments COEF_ADDR[8:0].
+0x1C4    COEF_DATA       W       n/a          [15:0] coefficient, taken whatever ``pstrb_i`` holds. A write stores it at COEF_ADDR and increments COEF_ADDR[8:0].
 =======  ==============  ======  ===========  ==============================================================
 
 The coefficient memory has no reset value, so every phase of a set must be written before the set is used. COEF_DATA reads 0.

@@ -1,0 +1,141 @@
+Control unit design
+===================
+
+The control unit is the APB4 slave of the block. It holds every register of the register map, checks shadow configuration sets, writes the four-entry configuration ring at each launch, arms and disarms the scheduler, counts events and raises the interrupt. It has no state machine that waits on another unit. Every decision is taken in a fixed cycle, and every output is a register or a field of one. The port behaviour and the register map are in the interface specification, and this page describes how the unit reaches them.
+
+Structure
+---------
+
+===================  ==================================================================================
+Module               Contents
+===================  ==================================================================================
+jd_control           APB front end, register storage, command pulses, interrupt status and ``irq_o``
+jd_ctrl_ring         Configuration ring, APPLY and ARM sequencing, APPLY_STATUS
+jd_ctrl_check        Three-stage check pipeline on the shadow set
+jd_ctrl_counters     Eighteen 32-bit saturating event counters
+jd_ctrl_pkg          Register addresses, reset values, writable masks, limits, counter and interrupt indices
+===================  ==================================================================================
+
+The plain read-write registers (46 of them) are one array of 32-bit words, described by a table in jd_ctrl_pkg that gives each register's address, writable bits, reset value and whether it belongs to the shadow set. Bits outside the writable mask are never stored, so they read as 0 and cost no flip-flops after synthesis. The shadow set is assembled from this array into a ``cfg_t`` that feeds both the check pipeline and the ring.
+
+APB front end
+-------------
+
+Every transfer takes exactly two cycles, a setup cycle and an access cycle, with ``pready_o`` high. In the setup cycle the unit decodes ``paddr_i``, forms the read data and decides PSLVERR and whether a write is allowed. All three are registered, so ``prdata_o`` and ``pslverr_o`` come straight from flip-flops in the access cycle. A write takes effect at the end of the access cycle, using the decision registered in the setup cycle and the data and strobes present in the access cycle.
+
+``pready_o`` is low while the unit is in reset. Because the reset leaves the top through a two-stage synchronizer, an access started in the first cycle after ``rst_ni`` rises sees two wait states (measured by ``make run-regs_top``). While ``pready_o`` is low, the decode is repeated every cycle, so the access completes with the correct data once the unit leaves reset.
+
+Read values follow these rules.
+
+* A counter read returns the count as it will stand in the access cycle, so an increment in the setup cycle is included and one in the access cycle shows at the next read.
+* A read of TIME_SEC_LO returns the seconds of the setup cycle and latches TIME_SEC_HI, TIME_NS and TIME_FRAC from the same cycle. REF_TS_SEC_LO latches the REF_TS registers in the same way.
+* STATUS, IRQ_STATUS and the unit status inputs are sampled in the setup cycle.
+
+A CMD write is refused as a whole when any of its command bits is refused (ARM while disabled or armed, STEP while STEP_BUSY is 1). Command and W1C bits act only in byte lanes whose ``pstrb_i`` bit is set. A counter is cleared by any write, whatever the strobes. A coefficient written through COEF_DATA is taken from ``pwdata_i[15:0]`` whatever the strobes.
+
+Check pipeline
+--------------
+
+The checks of the register map run all the time on the shadow set, so a verdict is ready when a launch or an ARM needs it. No stage holds more than one carry-propagate add, and the multiply of the trace-selection check is split over two stages.
+
+=====  ===================================================================================================
+Stage  Work
+=====  ===================================================================================================
+1      Period against 10,000 ns and ROUND_TRIP_NS, field ranges, window length, WIN_OFFSET + 4·WIN_LENGTH, TRACE_COUNT - 1, WIN_LENGTH - TRACE_START, comparison with the newest ring entry for the reinit and hp_reset flags
+2      Window extent times 15 (shift and subtract), four 9 x 9 partial products of (TRACE_COUNT - 1)·TRACE_STRIDE
+3      Window extent against 16·PERIOD_NS, sum of the partial products against WIN_LENGTH - TRACE_START, registered reason bits
+=====  ===================================================================================================
+
+When both high halves of TRACE_COUNT - 1 and TRACE_STRIDE are non-zero, the product is at least 2^18 and the set fails without the high partial product being formed.
+
+A settle counter restarts at every shadow write and every ring write and counts up to 3. The verdict is current once the counter has reached 3. Because shadow writes are refused while APPLY is pending and every APB transfer takes two cycles, the set is stable at least two cycles before any launch that can capture it, and an assertion checks that the verdict is current at every capture.
+
+APPLY at a launch
+-----------------
+
+The table gives the cycles around a launch, where L is the cycle in which ``launch_i.valid`` is high and A is the access cycle of the CMD.APPLY write.
+
+=========  ====================================================================================================
+Cycle      Action
+=========  ====================================================================================================
+A          APPLY written. APPLY_PENDING is set from A + 1. The last shadow write completed at A - 2 or earlier.
+L          Launch. APPLY_PENDING is sampled here, so an APPLY with A = L waits for the next launch.
+L + 1      Decision. With APPLY sampled and no reason bit set, the entry is the shadow set with the reinit and hp_reset flags from the comparison. Otherwise it is a copy of the newest entry with both flags clear. APPLY_PENDING clears, APPLY_STATUS and IRQ APPLIED or REJECTED are written.
+L + 2      ``ring_o[idx + 1]`` holds the new entry, ``ring_cur_idx_o`` is idx + 1, and ``irq_o`` follows.
+=========  ====================================================================================================
+
+The earliest launch that captures an APPLY is therefore L = A + 1. A CMD.APPLY written at L + 1 sets APPLY_PENDING again and is captured at the next launch. The entry sequence number (``seq``) is taken from a counter that advances at every ring write.
+
+Arming
+------
+
+CMD.ARM is checked in its setup cycle against ENABLE, STATUS.ARMED and an ARM still in progress. A refusal there answers PSLVERR and sets IRQ ARM_REFUSED with reason 0. An accepted ARM goes through these cycles.
+
+=========  ====================================================================================================
+Cycle      Action
+=========  ====================================================================================================
+A          ARM written.
+D          First cycle from A + 1 in which the verdict is current and no launch decision is being taken (A + 2 at the latest).
+D          With no reason bit set, the shadow set is written into ``ring_o[ring_cur_idx_o]`` with reinit and hp_reset set, a pending APPLY is consumed (IRQ APPLIED) and APPLY_STATUS reports the ARM as accepted. Otherwise the ARM is refused with its reason bits and IRQ ARM_REFUSED.
+D + 1      ``sched_cmd_o.arm`` is high for one cycle, and the entry is already visible to the scheduler.
+=========  ====================================================================================================
+
+When the scheduler answers with ``sched_events_i.arm_refused`` (T0 out of range), APPLY_STATUS reports the ARM as refused with reason 0 and IRQ ARM_REFUSED is set. The ring entry that was written stays in place and is never launched. Clearing ENABLE or CMD.DISARM in the decision cycle drops the arm pulse.
+
+Configuration ring
+------------------
+
+The ring holds four ``ring_entry_t`` registers, all reset to zero, so no entry is valid until the first ARM. ``ring_cur_idx_o`` names the entry of the next pulse to be launched. An ARM writes that entry. A launch of entry idx writes entry idx + 1 and moves ``ring_cur_idx_o`` to it, two cycles after the launch cycle. Entries idx - 1 and older are left in place for the units still working on those pulses. The newest entry's configuration is also kept apart, both for the copy at a launch without APPLY and for the reinit and hp_reset comparison.
+
+==========  =========================================================================================
+Field       Value written
+==========  =========================================================================================
+valid       1
+seq         Sequence counter, incremented at every ring write
+reinit      1 at an ARM, or when WIN_OFFSET, WIN_LENGTH, STATE_BASE, NCO_INC or MF_SET differ from the newest entry
+hp_reset    1 at an ARM, or when GAUGE, HP_K or OUT_MODE differ from the newest entry
+cfg         Shadow set when applied or armed, otherwise a copy of the newest entry
+==========  =========================================================================================
+
+Enable, drain and idle
+----------------------
+
+``enable_o`` is CTRL.ENABLE. A write that clears ENABLE, and CMD.DISARM, send ``sched_cmd_o.disarm`` for one cycle in the next cycle. STATUS.IDLE is a register of ENABLE low and the idle outputs of the capture, the streamer and the packer. IRQ IDLE is set when STATUS.IDLE rises after ENABLE has been set at least once since the last time the block was idle, so it reports the end of a drain and not the units leaving reset.
+
+Counters and interrupts
+-----------------------
+
+Each counter adds one per cycle in which its event strobe is high and stops at 0xFFFFFFFF. A write clears it, and an event in the clearing cycle leaves it at 1. IRQ_STATUS is set by its events whatever IRQ_ENABLE holds, and a W1C write in the same cycle as a new event of that bit leaves it set. ``irq_o`` is registered from the next values of IRQ_STATUS and IRQ_ENABLE, so it changes in the same cycle as the registers that it reflects.
+
+Coefficients
+------------
+
+A COEF_DATA write sends one ``coef_wr_o`` beat in the next cycle, carrying the set, phase and tap of COEF_ADDR, and then increments COEF_ADDR[8:0], which wraps within the set. STATUS.ACTIVE_MF_SET is the MF_SET of the newest ring entry. A write into that set while ENABLE is 1, or into any set while APPLY is pending, is refused and leaves COEF_ADDR unchanged.
+
+Assertions
+----------
+
+The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, every ring entry that is not a copy passed its checks, ``sched_cmd_o.arm`` is only sent while enabled, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
+
+Verification
+------------
+
+Two runs cover the unit. ``regs_top`` drives only the ports of jd_top. It reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, and a read in the first cycle after reset. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM and by 127 launches, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It also checks every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a train of 100,000 events, saturation, the command pulses, the coefficient port, the time latch and the drain.
+
+==========  =========================  ==================================================
+Run         Command                    Result
+==========  =========================  ==================================================
+regs_top    ``make run-regs_top``      PASS, 4,081 checks, two wait states on the first access after reset
+regs_unit   ``make run-regs_unit``     PASS, 6,458 checks, 23 random sets accepted and 97 rejected
+==========  =========================  ==================================================
+
+Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench, because a train of 2^32 events does not fit in a test run. The top-level run cannot raise events through the ports while the other units are idle, so it checks counters only for their reset value and clearing.
+
+Known issues
+------------
+
+* Because of the reset synchronizer, the first access after ``rst_ni`` rises sees two wait states, and the register map states zero wait states without that exception.
+* An ARM refused for ENABLE, STATUS.ARMED or the scheduler's T0 range reports reason 0, because the register map defines reason bits for the four checks only.
+* When MF_SET changes at launch n, the previous set becomes writable at once, although pulse n loads its taps from it only when its window opens. A coefficient write in that interval can reach pulse n.
+* STEP_BUSY is sampled in the setup cycle, so a step started by the servo in the access cycle of CMD.STEP is not seen. The servo loop is not part of this release.
+* STATUS.IDLE reads 0 for the few cycles after reset in which a unit still reports busy.

@@ -1,0 +1,5 @@
+-f rtl/jd_sim_models.f
+-f rtl/jd_top.f
++incdir+dv/tb_regs
+dv/tb_regs/jd_regs_dpi.c
+dv/tb_regs/tb_regs.sv

@@ -1,0 +1,91 @@
+// Control unit test
+
+module tb_regs_unit;
+  import jd_pkg::*;
+
+  `include "tb_regs_common.svh"
+
+  // Control unit alone, with the other units modelled here
+  ring_t ring;
+  ring_idx_t ring_cur_idx;
+  logic unit_enable;
+  cap_regs_t cap_regs;
+  cap_status_t cap_status = '0;
+  cap_events_t cap_events = '0;
+  logic cap_idle = 1'b1;
+  coef_wr_t coef_wr;
+  demod_events_t demod_events = '0;
+  stream_events_t stream_events = '0;
+  logic stream_idle = 1'b1;
+  packer_events_t packer_events = '0;
+  logic packer_idle = 1'b1;
+  tb_regs_t tb_regs;
+  step_t sw_step;
+  logic step_busy = 1'b0;
+  tai_t tai_time = '0;
+  sched_cmd_t sched_cmd;
+  launch_t launch = '0;
+  sched_status_t sched_status = '0;
+  sched_events_t sched_events = '0;
+  servo_regs_t servo_regs;
+  servo_status_t servo_status = '0;
+  servo_events_t servo_events = '0;
+
+  jd_control u_unit (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .paddr_i(paddr),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(3'b000),
+      .pready_o(dut_pready),
+      .prdata_o(dut_prdata),
+      .pslverr_o(dut_pslverr),
+      .ring_o(ring),
+      .ring_cur_idx_o(ring_cur_idx),
+      .enable_o(unit_enable),
+      .cap_regs_o(cap_regs),
+      .cap_status_i(cap_status),
+      .cap_events_i(cap_events),
+      .cap_idle_i(cap_idle),
+      .coef_wr_o(coef_wr),
+      .demod_events_i(demod_events),
+      .stream_events_i(stream_events),
+      .stream_idle_i(stream_idle),
+      .packer_events_i(packer_events),
+      .packer_idle_i(packer_idle),
+      .tb_regs_o(tb_regs),
+      .sw_step_o(sw_step),
+      .step_busy_i(step_busy),
+      .time_i(tai_time),
+      .sched_cmd_o(sched_cmd),
+      .launch_i(launch),
+      .sched_status_i(sched_status),
+      .sched_events_i(sched_events),
+      .servo_regs_o(servo_regs),
+      .servo_status_i(servo_status),
+      .servo_events_i(servo_events),
+      .irq_o(dut_irq)
+  );
+
+  `include "tb_regs_checks.svh"
+  `include "tb_regs_unit.svh"
+
+  // Run the test
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_regs_unit: seed %0d, %0d registers in the header", seed, jd_reg_count());
+    run_unit();
+    if (jd_lookup_errors() != 0) fail("header lookups failed");
+    $display("tb_regs_unit: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,688 @@
+// Control unit test with modelled neighbours
+
+typedef struct {
+  int unsigned period_ns;
+  int unsigned period_frac;
+  int unsigned round_trip;
+  int unsigned win_offset;
+  int unsigned win_length;
+  int unsigned state_lo;
+  int unsigned state_hi;
+  int unsigned nco_inc;
+  int unsigned dc_cfg;
+  int unsigned fade;
+  int unsigned gauge;
+  int unsigned filter;
+  int unsigned trace_start;
+  int unsigned trace_count;
+  int unsigned trace_stride;
+  int unsigned gate_bins;
+} tb_cfg_t;
+
+// Scheduler model: arms on the command, disarms on the command
+bit refuse_next_arm = 1'b0;
+int arm_pulses = 0;
+int disarm_pulses = 0;
+int step_pulses = 0;
+int tp_clear_pulses = 0;
+int dac_write_pulses = 0;
+int coef_pulses = 0;
+coef_wr_t last_coef;
+step_t last_step;
+
+always @(posedge clk) begin
+  sched_events.arm_refused <= 1'b0;
+  if (!rst_n) begin
+    sched_status.armed <= 1'b0;
+  end else if (sched_cmd.arm) begin
+    arm_pulses++;
+    if (refuse_next_arm) begin
+      sched_events.arm_refused <= 1'b1;
+      refuse_next_arm = 1'b0;
+    end else begin
+      sched_status.armed <= 1'b1;
+    end
+  end
+  if (rst_n && sched_cmd.disarm) begin
+    disarm_pulses++;
+    sched_status.armed <= 1'b0;
+  end
+  if (rst_n && sw_step.valid) begin
+    step_pulses++;
+    last_step = sw_step;
+  end
+  if (rst_n && cap_regs.tp_clear) tp_clear_pulses++;
+  if (rst_n && servo_regs.dac_write) dac_write_pulses++;
+  if (rst_n && coef_wr.valid) begin
+    coef_pulses++;
+    last_coef = coef_wr;
+  end
+end
+
+// Time seen by the control unit: seconds count cycles, fraction is three times that
+always @(posedge clk) begin
+  tai_time.sec <= tai_time.sec + 1;
+  tai_time.frac <= tai_time.frac + 3;
+  tai_time.ns <= tai_time.ns + 5;
+end
+
+// Expected check outcome, written from the register map
+function automatic logic [3:0] expect_reasons(tb_cfg_t c);
+  logic [3:0] r = '0;
+  longint unsigned extent, span;
+  int unsigned hp_k = c.filter & 32'h1F;
+  int unsigned out_mode = (c.filter >> 8) & 3;
+  int unsigned avg = (c.filter >> 12) & 7;
+  if (c.period_ns < jd_const("JD_MIN_PERIOD_NS") || c.period_ns < c.round_trip) r[0] = 1'b1;
+  extent = (longint'(c.win_offset) + 4 * longint'(c.win_length)) * 15;
+  if (c.win_length % jd_const("JD_WIN_LENGTH_STEP") != 0 || c.win_length == 0
+      || c.win_length > jd_const("JD_MAX_WIN_LENGTH") || extent > 16 * longint'(c.period_ns)) begin
+    r[1] = 1'b1;
+  end
+  span = longint'(c.trace_start) + (longint'(c.trace_count) - 1) * longint'(c.trace_stride);
+  if (c.trace_count == 0 || c.trace_stride == 0 || span >= longint'(c.win_length)) r[2] = 1'b1;
+  if (c.gauge < 1 || c.gauge > jd_const("JD_MAX_GAUGE")
+      || (hp_k != 0 && (hp_k < jd_const("JD_MIN_HP_K") || hp_k > jd_const("JD_MAX_HP_K")))
+      || out_mode > 2 || avg > jd_const("JD_MAX_AVG_LOG2")
+      || c.gate_bins < jd_const("JD_MIN_GATE_BINS") || c.gate_bins > jd_const("JD_MAX_GATE_BINS")) begin
+    r[3] = 1'b1;
+  end
+  return r;
+endfunction
+
+function automatic tb_cfg_t base_cfg();
+  tb_cfg_t c;
+  c.period_ns = 100_000;
+  c.period_frac = 32'h8000_0000;
+  c.round_trip = 50_000;
+  c.win_offset = 400;
+  c.win_length = 4096;
+  c.state_lo = 32'h0004_0000;
+  c.state_hi = 32'h12;
+  c.nco_inc = 32'h3000_0000;
+  c.dc_cfg = 32'h31;
+  c.fade = 32'h100;
+  c.gauge = 8;
+  c.filter = (10 << jd_const("JD_FILTER_HP_K_SHIFT")) | (1 << jd_const("JD_FILTER_OUT_MODE_SHIFT"))
+      | (2 << jd_const("JD_FILTER_AVG_LOG2_SHIFT")) | (3 << jd_const("JD_FILTER_OUT_SHIFT_SHIFT"));
+  c.trace_start = 0;
+  c.trace_count = 4096;
+  c.trace_stride = 1;
+  c.gate_bins = 100;
+  return c;
+endfunction
+
+// Draw a set near the limits of every check
+function automatic tb_cfg_t random_cfg(tb_cfg_t c);
+  int unsigned pick = $urandom_range(0, 15);
+  c.gauge = $urandom_range(1, 256);
+  c.filter = ($urandom_range(0, 1) ? $urandom_range(4, 16) : 0) | ($urandom_range(0, 2) << 8)
+      | ($urandom_range(0, 4) << 12) | ($urandom_range(0, 31) << 16);
+  c.win_offset = $urandom_range(0, 2000);
+  c.win_length = 32 * $urandom_range(1, 64);
+  c.trace_stride = $urandom_range(1, 40);
+  c.trace_count = $urandom_range(1, c.win_length / c.trace_stride);
+  c.trace_start = $urandom_range(0, c.win_length - 1 - (c.trace_count - 1) * c.trace_stride);
+  c.dc_cfg = $urandom() & 32'hF1;
+  c.nco_inc = $urandom_range(0, 3) == 0 ? $urandom() : c.nco_inc;
+  case (pick)
+    0: begin
+      c.period_ns = 10_000 - $urandom_range(0, 1);
+      c.round_trip = 0;
+    end
+    1: c.round_trip = c.period_ns + $urandom_range(0, 1);
+    2: c.win_length = c.win_length + $urandom_range(1, 31);
+    3: c.win_length = $urandom_range(0, 1) ? 0 : 131_072 + 32 * $urandom_range(0, 1);
+    4: begin
+      // Put the window end exactly on or just past the period
+      c.period_ns = $urandom_range(11_000, 32_000);
+      c.round_trip = 10_000;
+      c.win_length = 32 * $urandom_range(1, 64);
+      c.win_offset = (16 * c.period_ns) / 15 - 4 * c.win_length + $urandom_range(0, 1);
+      c.trace_start = 0;
+      c.trace_count = 1;
+      c.trace_stride = 1;
+    end
+    5: c.trace_count = 0;
+    6: c.trace_stride = 0;
+    7: c.trace_start = c.win_length - (c.trace_count - 1) * c.trace_stride - $urandom_range(0, 1);
+    8: c.trace_count = $urandom_range(1, (1 << 18) - 1);
+    9: c.trace_stride = $urandom_range(1, (1 << 18) - 1);
+    10: c.gauge = $urandom_range(0, 1) ? 0 : 257 + $urandom_range(0, 200);
+    11: c.filter = (c.filter & ~32'h1F) | ($urandom_range(0, 1) ? $urandom_range(1, 3) : $urandom_range(17, 31));
+    12: c.filter = c.filter | (3 << 8);
+    13: c.filter = (c.filter & ~32'h7000) | ($urandom_range(5, 7) << 12);
+    14: c.gate_bins = $urandom_range(0, 1) ? $urandom_range(0, 43) : $urandom_range(854, 1023);
+    default: ;
+  endcase
+  return c;
+endfunction
+
+task automatic write_cfg(tb_cfg_t c, input bit hold_last = 1'b0);
+  wr("PERIOD_NS", c.period_ns);
+  wr("PERIOD_FRAC", c.period_frac);
+  wr("ROUND_TRIP_NS", c.round_trip);
+  wr("WIN_OFFSET", c.win_offset);
+  wr("WIN_LENGTH", c.win_length);
+  wr("STATE_BASE_LO", c.state_lo);
+  wr("STATE_BASE_HI", c.state_hi);
+  wr("NCO_INC", c.nco_inc);
+  wr("DC_CFG", c.dc_cfg);
+  wr("FADE_THRESH", c.fade);
+  wr("GAUGE", c.gauge);
+  wr("FILTER", c.filter);
+  wr("TRACE_START", c.trace_start);
+  wr("TRACE_COUNT", c.trace_count);
+  wr("TRACE_STRIDE", c.trace_stride);
+  if (hold_last) begin
+    bit err;
+    apb_write(12'(jd_reg("GATE_BINS")), c.gate_bins, err, 4'hF, 1'b1);
+    check_true("GATE_BINS write refused", !err);
+  end else begin
+    wr("GATE_BINS", c.gate_bins);
+  end
+endtask
+
+// Compare one ring entry with a register set
+function automatic void check_entry(string what, ring_idx_t idx, tb_cfg_t c, logic reinit,
+                                    logic hp_reset, logic [SeqWidth-1:0] seq);
+  ring_entry_t e = ring[idx];
+  check_true($sformatf("%s: entry %0d valid", what, idx), e.valid);
+  check_eq($sformatf("%s: reinit", what), 32'(e.reinit), 32'(reinit));
+  check_eq($sformatf("%s: hp_reset", what), 32'(e.hp_reset), 32'(hp_reset));
+  check_eq($sformatf("%s: seq", what), 32'(e.seq), 32'(seq));
+  check_eq($sformatf("%s: period_ns", what), 32'(e.cfg.period_ns), c.period_ns & 32'hFF_FFFF);
+  check_eq($sformatf("%s: period_frac", what), e.cfg.period_frac, c.period_frac);
+  check_eq($sformatf("%s: win_offset", what), 32'(e.cfg.win_offset), c.win_offset);
+  check_eq($sformatf("%s: win_length", what), 32'(e.cfg.win_length), c.win_length & 32'h3_FFFF);
+  check_eq($sformatf("%s: state_base", what), 32'(e.cfg.state_base),
+           ((c.state_hi & 32'hFF) << 20) | (c.state_lo >> 12));
+  check_eq($sformatf("%s: nco_inc", what), e.cfg.nco_inc, c.nco_inc);
+  check_eq($sformatf("%s: mf_set", what), 32'(e.cfg.mf_set), c.dc_cfg & 1);
+  check_eq($sformatf("%s: mf_shift", what), 32'(e.cfg.mf_shift), (c.dc_cfg >> 4) & 32'hF);
+  check_eq($sformatf("%s: fade_thresh", what), e.cfg.fade_thresh, c.fade);
+  check_eq($sformatf("%s: gauge", what), 32'(e.cfg.gauge), c.gauge & 32'h1FF);
+  check_eq($sformatf("%s: hp_k", what), 32'(e.cfg.hp_k), c.filter & 32'h1F);
+  check_eq($sformatf("%s: out_mode", what), 32'(e.cfg.out_mode), (c.filter >> 8) & 3);
+  check_eq($sformatf("%s: avg_log2", what), 32'(e.cfg.avg_log2), (c.filter >> 12) & 7);
+  check_eq($sformatf("%s: out_shift", what), 32'(e.cfg.out_shift), (c.filter >> 16) & 32'h1F);
+  check_eq($sformatf("%s: trace_start", what), 32'(e.cfg.trace_start), c.trace_start & 32'h3_FFFF);
+  check_eq($sformatf("%s: trace_count", what), 32'(e.cfg.trace_count), c.trace_count & 32'h3_FFFF);
+  check_eq($sformatf("%s: trace_stride", what), 32'(e.cfg.trace_stride),
+           c.trace_stride & 32'h3_FFFF);
+  check_eq($sformatf("%s: gate_bins", what), 32'(e.cfg.gate_bins), c.gate_bins & 32'h3FF);
+endfunction
+
+function automatic logic differs_reinit(tb_cfg_t a, tb_cfg_t b);
+  return a.win_offset != b.win_offset || a.win_length != b.win_length || a.state_lo != b.state_lo
+      || a.state_hi != b.state_hi || a.nco_inc != b.nco_inc || (a.dc_cfg & 1) != (b.dc_cfg & 1);
+endfunction
+
+function automatic logic differs_hp(tb_cfg_t a, tb_cfg_t b);
+  return a.gauge != b.gauge || (a.filter & 32'h1F) != (b.filter & 32'h1F)
+      || ((a.filter >> 8) & 3) != ((b.filter >> 8) & 3);
+endfunction
+
+// Launch in the current cycle; the caller is at a falling edge
+task automatic launch_now();
+  launch.valid = 1'b1;
+  launch.ring_idx = ring_cur_idx;
+  launch.ser_bin = 3'($urandom());
+  @(negedge clk);
+  launch.valid = 1'b0;
+endtask
+
+// Launch, then check the ring has advanced two cycles after the launch cycle
+tb_cfg_t current;
+logic [SeqWidth-1:0] seq_expected;
+
+task automatic launch_and_check(string what, bit applied, tb_cfg_t next);
+  ring_idx_t previous = ring_cur_idx;
+  launch_now();
+  check_eq($sformatf("%s: index one cycle after the launch", what), 32'(ring_cur_idx), 32'(previous));
+  @(negedge clk);
+  check_eq($sformatf("%s: index two cycles after the launch", what), 32'(ring_cur_idx),
+           32'(ring_idx_t'(previous + 1)));
+  if (applied) begin
+    check_entry(what, ring_cur_idx, next, differs_reinit(next, current), differs_hp(next, current),
+                seq_expected);
+    current = next;
+  end else begin
+    check_entry(what, ring_cur_idx, current, 1'b0, 1'b0, seq_expected);
+  end
+  seq_expected++;
+endtask
+
+// Arm with a set and check pulse 0's entry
+task automatic arm_and_check(string what, tb_cfg_t c);
+  int previous = arm_pulses;
+  logic [31:0] data;
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wait_cycles(6);
+  check_eq($sformatf("%s: arm pulses", what), arm_pulses, previous + 1);
+  check_entry(what, ring_cur_idx, c, 1'b1, 1'b1, seq_expected);
+  seq_expected++;
+  current = c;
+  rd("STATUS", data);
+  check_eq($sformatf("%s: armed", what), data & jd_const("JD_STATUS_ARMED"),
+           jd_const("JD_STATUS_ARMED"));
+endtask
+
+task automatic expect_apply_status(string what, logic [31:0] want);
+  logic [31:0] data;
+  rd("APPLY_STATUS", data);
+  check_eq(what, data & 32'hFF, want);
+endtask
+
+// APPLY captured at a launch, in every timing relation to the write
+task automatic unit_apply();
+  tb_cfg_t c, next;
+  logic [3:0] reasons;
+  logic [31:0] data;
+  int accepted = 0, rejected = 0;
+  $display("tb_regs: arming, APPLY at launches and the ring");
+
+  c = base_cfg();
+  write_cfg(c);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  seq_expected = 0;
+  arm_and_check("arm", c);
+
+  // A launch without APPLY copies the set
+  launch_and_check("plain launch", 1'b0, c);
+
+  // A gauge change restarts the high-pass state only
+  next = c;
+  next.gauge = 16;
+  write_cfg(next);
+  wr("CMD", jd_const("JD_CMD_APPLY"));
+  wr_refused("GAUGE", 3);
+  launch_and_check("gauge change", 1'b1, next);
+  expect_apply_status("APPLY accepted", jd_const("JD_APPLY_STATUS_APPLY_OK"));
+  rd("STATUS", data);
+  check_eq("APPLY_PENDING cleared", data & jd_const("JD_STATUS_APPLY_PENDING"), 0);
+
+  // A window change reinitializes the pulse
+  next.win_offset = 800;
+  write_cfg(next);
+  wr("CMD", jd_const("JD_CMD_APPLY"));
+  launch_and_check("window change", 1'b1, next);
+
+  // APPLY written in the launch cycle waits for the following launch
+  next.gauge = 9;
+  write_cfg(next);
+  fork
+    wr("CMD", jd_const("JD_CMD_APPLY"));
+    begin
+      @access_ev;
+      launch_and_check("APPLY in the launch cycle", 1'b0, next);
+    end
+  join
+  rd("STATUS", data);
+  check_eq("APPLY still pending", data & jd_const("JD_STATUS_APPLY_PENDING"),
+           jd_const("JD_STATUS_APPLY_PENDING"));
+  launch_and_check("following launch", 1'b1, next);
+
+  // Shadow write, APPLY back to back, launch in the next cycle
+  next.gauge = 10;
+  next.win_length = 2048;
+  next.trace_count = 2048;
+  write_cfg(next, 1'b1);
+  fork
+    begin
+      bit err;
+      apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_APPLY"), err);
+    end
+    begin
+      @access_ev;
+      @(negedge clk);
+      launch_and_check("launch right after APPLY", 1'b1, next);
+    end
+  join
+
+  // Random sets, accepted or rejected against the expected checks
+  for (int n = 0; n < 120; n++) begin
+    next = random_cfg(current);
+    reasons = expect_reasons(next);
+    write_cfg(next);
+    wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+    wr("CMD", jd_const("JD_CMD_APPLY"));
+    wait_cycles($urandom_range(0, 3));
+    launch_and_check($sformatf("random set %0d", n), reasons == 0, next);
+    if (reasons == 0) begin
+      accepted++;
+      expect_apply_status($sformatf("random set %0d accepted", n), jd_const("JD_APPLY_STATUS_APPLY_OK"));
+      rd("IRQ_STATUS", data);
+      check_eq($sformatf("random set %0d IRQ", n), data & 3, jd_const("JD_IRQ_APPLIED"));
+    end else begin
+      rejected++;
+      expect_apply_status($sformatf("random set %0d rejected", n),
+                          jd_const("JD_APPLY_STATUS_APPLY_REJECTED")
+                          | (32'(reasons) << jd_const("JD_APPLY_STATUS_APPLY_REASON_SHIFT")));
+      rd("IRQ_STATUS", data);
+      check_eq($sformatf("random set %0d IRQ", n), data & 3, jd_const("JD_IRQ_REJECTED"));
+    end
+  end
+  $display("tb_regs: %0d random sets accepted, %0d rejected", accepted, rejected);
+  check_true("random sets exercised both outcomes", accepted > 10 && rejected > 10);
+endtask
+
+// Arming refusals and re-arming with a new set
+task automatic unit_arm();
+  tb_cfg_t c;
+  logic [31:0] data;
+  bit err;
+  int previous;
+  $display("tb_regs: arm refusals, disarm and re-arm");
+
+  // Refused while armed
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), err);
+  check_true("ARM while armed gave no PSLVERR", err);
+  rd("IRQ_STATUS", data);
+  check_eq("ARM_REFUSED while armed", data, jd_const("JD_IRQ_ARM_REFUSED"));
+
+  // Disarm by clearing ENABLE, then refused while disabled
+  previous = disarm_pulses;
+  wr("CTRL", 0);
+  wait_cycles(2);
+  check_eq("disarm on ENABLE clear", disarm_pulses, previous + 1);
+  apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), err);
+  check_true("ARM while disabled gave no PSLVERR", err);
+
+  // A set failing its checks is refused and not armed
+  c = base_cfg();
+  c.gauge = 0;
+  c.period_ns = 9_999;
+  write_cfg(c);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  previous = arm_pulses;
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wait_cycles(6);
+  check_eq("no arm pulse on a failed check", arm_pulses, previous);
+  rd("APPLY_STATUS", data);
+  check_eq("ARM reason", data & 32'hFF00, jd_const("JD_APPLY_STATUS_ARM_REFUSED")
+           | (32'(expect_reasons(c)) << jd_const("JD_APPLY_STATUS_ARM_REASON_SHIFT")));
+  rd("IRQ_STATUS", data);
+  check_eq("ARM_REFUSED on a failed check", data, jd_const("JD_IRQ_ARM_REFUSED"));
+
+  // The scheduler refuses T0
+  c = base_cfg();
+  c.state_lo = 32'h0080_0000;
+  c.period_ns = 200_000;
+  write_cfg(c);
+  refuse_next_arm = 1'b1;
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wait_cycles(6);
+  rd("APPLY_STATUS", data);
+  check_eq("scheduler refusal", data & 32'h300, jd_const("JD_APPLY_STATUS_ARM_REFUSED"));
+  seq_expected++;
+
+  // Re-arm with a new set, which becomes pulse 0 of the new run
+  arm_and_check("re-arm with a new set", c);
+  launch_and_check("first launch after re-arm", 1'b0, c);
+  previous = disarm_pulses;
+  wr("CMD", jd_const("JD_CMD_DISARM"));
+  wait_cycles(2);
+  check_eq("disarm on CMD.DISARM", disarm_pulses, previous + 1);
+endtask
+
+// One event source: its counter, if any, and its interrupt bit, if any
+typedef struct {
+  string counter;
+  string irq;
+} source_t;
+
+source_t sources[24] = '{
+  '{"CNT_LATE", "JD_IRQ_LATE"},
+  '{"CNT_SKIPPED", "JD_IRQ_SKIPPED"},
+  '{"CNT_STALE", "JD_IRQ_STALE"},
+  '{"CNT_RERR_BIN", ""},
+  '{"CNT_RERR", "JD_IRQ_RERR"},
+  '{"CNT_DROPPED", "JD_IRQ_DROPPED"},
+  '{"CNT_BERR", "JD_IRQ_BERR"},
+  '{"CNT_FADE", "JD_IRQ_FADE"},
+  '{"CNT_OVERRANGE", "JD_IRQ_OVERRANGE"},
+  '{"", "JD_IRQ_TP_ERR"},
+  '{"CNT_HOST_LOST", "JD_IRQ_HOST_LOST"},
+  '{"CNT_TRACE_SKIPPED", "JD_IRQ_TRACE_SKIPPED"},
+  '{"CNT_LAUNCH_SKIPPED", "JD_IRQ_LAUNCH_SKIPPED"},
+  '{"CNT_LAUNCHED", ""},
+  '{"", "JD_IRQ_STEP_DISARM"},
+  '{"", "JD_IRQ_ARM_REFUSED"},
+  '{"CNT_GLITCH", "JD_IRQ_GLITCH"},
+  '{"CNT_DOUBLED", "JD_IRQ_DOUBLED"},
+  '{"CNT_MISSING", "JD_IRQ_MISSING"},
+  '{"CNT_OUTSIDE", "JD_IRQ_OUTSIDE"},
+  '{"CNT_REF_LOSS", "JD_IRQ_REF_LOSS"},
+  '{"", "JD_IRQ_LOCK_GAINED"},
+  '{"", "JD_IRQ_LOCK_LOST"},
+  '{"", "JD_IRQ_TS_NEW"}
+};
+
+// Set or clear one event strobe
+task automatic set_event(int source, logic value);
+  case (source)
+    0: stream_events.late = value;
+    1: stream_events.skipped = value;
+    2: stream_events.stale = value;
+    3: stream_events.rerr_bin = value;
+    4: stream_events.rerr = value;
+    5: stream_events.dropped = value;
+    6: stream_events.berr = value;
+    7: demod_events.fade = value;
+    8: cap_events.ovr_bin = value;
+    9: cap_events.tp_err = value;
+    10: packer_events.host_lost = value;
+    11: packer_events.trace_skipped = value;
+    12: sched_events.launch_skipped = value;
+    13: sched_events.launched = value;
+    14: sched_events.step_disarm = value;
+    15: sched_events.arm_refused = value;
+    16: servo_events.glitch = value;
+    17: servo_events.doubled = value;
+    18: servo_events.missing = value;
+    19: servo_events.outside = value;
+    20: servo_events.ref_loss = value;
+    21: servo_events.lock_gained = value;
+    22: servo_events.lock_lost = value;
+    23: servo_events.ts_new = value;
+    default: fail("no such event source");
+  endcase
+endtask
+
+task automatic pulse_event(int source, int cycles);
+  set_event(source, 1'b1);
+  repeat (cycles) @(negedge clk);
+  set_event(source, 1'b0);
+endtask
+
+task automatic clear_counters();
+  for (int i = 0; i < jd_const("JD_CNT_COUNT"); i++) begin
+    bit err;
+    apb_write(12'(jd_const("JD_CNT_FIRST_OFFSET") + 4 * i), 0, err);
+  end
+endtask
+
+// Counters, interrupt sources and the meeting cases on one register
+task automatic unit_counters();
+  logic [31:0] data, irq_all;
+  bit err;
+  int times;
+  $display("tb_regs: every event source, counters and interrupts");
+  irq_all = jd_const("JD_IRQ_ALL");
+  wr("CTRL", 0);
+  wait_cycles(4);
+
+  for (int s = 0; s < 24; s++) begin
+    clear_counters();
+    wr("IRQ_STATUS", irq_all);
+    times = $urandom_range(1, 9);
+    pulse_event(s, times);
+    wait_cycles(1);
+    rd("IRQ_STATUS", data);
+    check_eq($sformatf("IRQ_STATUS after source %0d", s), data,
+             sources[s].irq == "" ? 32'h0 : jd_const(sources[s].irq));
+    for (int i = 0; i < jd_const("JD_CNT_COUNT"); i++) begin
+      apb_read(12'(jd_const("JD_CNT_FIRST_OFFSET") + 4 * i), data, err);
+      if (sources[s].counter != ""
+          && jd_const("JD_CNT_FIRST_OFFSET") + 4 * i == jd_reg(sources[s].counter)) begin
+        check_eq($sformatf("%s after %0d events", sources[s].counter, times), data, times);
+      end else begin
+        check_eq($sformatf("counter %0d after source %0d", i, s), data, 0);
+      end
+    end
+  end
+  // An increment in the setup cycle shows, one in the access cycle does not
+  clear_counters();
+  fork
+    begin
+      bit e;
+      apb_read(12'(jd_reg("CNT_LATE")), data, e);
+    end
+    begin
+      @setup_ev;
+      pulse_event(0, 1);
+      pulse_event(0, 1);
+    end
+  join
+  check_eq("count read while it increments", data, 1);
+  expect_reg("CNT_LATE", 2);
+
+  // A clear in the same cycle as an increment leaves 1
+  fork
+    wr("CNT_LATE", 0);
+    begin
+      @access_ev;
+      pulse_event(0, 1);
+    end
+  join
+  expect_reg("CNT_LATE", 1);
+
+  // A W1C in the same cycle as a new event leaves the bit set
+  wr("IRQ_STATUS", irq_all);
+  pulse_event(0, 1);
+  fork
+    wr("IRQ_STATUS", jd_const("JD_IRQ_LATE"));
+    begin
+      @access_ev;
+      pulse_event(0, 1);
+    end
+  join
+  rd("IRQ_STATUS", data);
+  check_eq("W1C against a new event", data & jd_const("JD_IRQ_LATE"), jd_const("JD_IRQ_LATE"));
+
+  // A long event train, then saturation from a preset count
+  clear_counters();
+  pulse_event(7, 100_000);
+  expect_reg("CNT_FADE", 100_000);
+  force u_unit.u_counters.count_q[7] = 32'hFFFF_FFF0;
+  @(negedge clk);
+  release u_unit.u_counters.count_q[7];
+  pulse_event(7, 40);
+  expect_reg("CNT_FADE", jd_const("JD_CNT_MAX"));
+  wr("CNT_FADE", 0);
+  expect_reg("CNT_FADE", 0);
+  wr("IRQ_STATUS", irq_all);
+endtask
+
+// Commands towards the other units, the coefficient port and the time latch
+task automatic unit_commands();
+  logic [31:0] data, sec, frac;
+  bit err;
+  int previous;
+  $display("tb_regs: step, test-pattern clear, DAC write, coefficients and time latch");
+
+  // Step, and its refusal while busy
+  wr("STEP_SEC_LO", 32'hFFFF_FFFE);
+  wr("STEP_SEC_HI", 32'hFFFF);
+  wr("STEP_NS", 32'h7FFF_FF00);
+  wr("STEP_FRAC", 32'h1234_5678);
+  previous = step_pulses;
+  wr("CMD", jd_const("JD_CMD_STEP"));
+  wait_cycles(2);
+  check_eq("step pulses", step_pulses, previous + 1);
+  check_eq("step seconds", 32'(last_step.sec), 32'hFFFF_FFFE);
+  check_true("step seconds sign", last_step.sec < 0);
+  check_eq("step ns", 32'(unsigned'(last_step.ns)), 32'h7FFF_FF00);
+  check_eq("step frac", last_step.frac, 32'h1234_5678);
+  step_busy = 1'b1;
+  apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_STEP"), err);
+  check_true("STEP while busy gave no PSLVERR", err);
+  wait_cycles(2);
+  check_eq("no step while busy", step_pulses, previous + 1);
+  step_busy = 1'b0;
+
+  // Test-pattern clear and DAC writes
+  previous = tp_clear_pulses;
+  wr("CMD", jd_const("JD_CMD_TP_CLEAR"));
+  wait_cycles(2);
+  check_eq("tp_clear pulses", tp_clear_pulses, previous + 1);
+  previous = dac_write_pulses;
+  wr("DAC_WORD", 32'h1_2345);
+  wait_cycles(2);
+  check_eq("no DAC write in loop mode", dac_write_pulses, previous);
+  wr("SERVO_CTRL", jd_const("JD_SERVO_CTRL_DAC_MANUAL"));
+  wr("DAC_WORD", 32'h5_4321);
+  wait_cycles(2);
+  check_eq("DAC write in manual mode", dac_write_pulses, previous + 1);
+  check_eq("DAC word", 32'(servo_regs.dac_word), 32'h5_4321);
+  wr("SERVO_CTRL", 0);
+
+  // Coefficients land in the addressed set and phase
+  wr("CTRL", 0);
+  previous = coef_pulses;
+  wr("COEF_ADDR", jd_const("JD_COEF_ADDR_SET") | (7 << jd_const("JD_COEF_ADDR_PHASE_SHIFT")) | 31);
+  wr("COEF_DATA", 32'h0000_8001);
+  wait_cycles(2);
+  check_eq("coefficient pulses", coef_pulses, previous + 1);
+  check_eq("coefficient set", 32'(last_coef.set), 1);
+  check_eq("coefficient phase", 32'(last_coef.phase), 7);
+  check_eq("coefficient tap", 32'(last_coef.tap), 31);
+  check_eq("coefficient data", 32'(unsigned'(last_coef.data)), 32'h8001);
+  wr("COEF_DATA", 32'h0000_0002);
+  wait_cycles(2);
+  check_eq("coefficient phase after the step", 32'(last_coef.phase), 8);
+  check_eq("coefficient tap after the step", 32'(last_coef.tap), 0);
+
+  // The time registers come from one cycle
+  rd("TIME_SEC_LO", sec);
+  rd("TIME_FRAC", frac);
+  check_eq("latched fraction matches the seconds", frac, sec * 3);
+  rd("TIME_NS", data);
+  check_eq("latched ns matches the seconds", data, (sec * 5) & 32'h3FFF_FFFF);
+
+  // IDLE rises at the end of a drain, and only then
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  stream_idle = 1'b0;
+  wait_cycles(3);
+  stream_idle = 1'b1;
+  wait_cycles(3);
+  rd("IRQ_STATUS", data);
+  check_eq("no IDLE without a drain", data, 0);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  stream_idle = 1'b0;
+  wr("CTRL", 0);
+  wait_cycles(3);
+  rd("STATUS", data);
+  check_eq("not idle while the streamer drains", data & jd_const("JD_STATUS_IDLE"), 0);
+  rd("IRQ_STATUS", data);
+  check_eq("no IDLE during the drain", data, 0);
+  stream_idle = 1'b1;
+  wait_cycles(3);
+  rd("STATUS", data);
+  check_eq("idle after the drain", data & jd_const("JD_STATUS_IDLE"), jd_const("JD_STATUS_IDLE"));
+  rd("IRQ_STATUS", data);
+  check_eq("IDLE raised at the end of the drain", data, jd_const("JD_IRQ_IDLE"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+endtask
+
+task automatic run_unit();
+  apply_reset(5);
+  wait_cycles(4);
+  unit_apply();
+  unit_arm();
+  unit_counters();
+  unit_commands();
+endtask

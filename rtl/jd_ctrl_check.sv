@@ -1,0 +1,177 @@
+// Configuration check pipeline
+
+module jd_ctrl_check
+  import jd_pkg::*;
+  import jd_ctrl_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Only the checked and compared fields of each set are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                        cfg_i,
+    input  logic    [PeriodNsWidth-1:0] round_trip_ns_i,
+    input  cfg_t                        last_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reason_t                     reason_o,
+    output logic                        reinit_o,
+    output logic                        hp_reset_o
+);
+
+  localparam int unsigned WinSumWidth = OffsetWidth + 1;
+  localparam int unsigned WinScaledWidth = WinSumWidth + 4;
+  localparam int unsigned CompareWidth = PeriodNsWidth + 4;
+  localparam int unsigned HalfWidth = LenWidth / 2;
+  localparam int unsigned PartialWidth = LenWidth + HalfWidth;
+  localparam int unsigned ProductWidth = PartialWidth + HalfWidth + 1;
+
+  // Stage 1 registers
+  logic period_bad_q1;
+  logic range_bad_q1;
+  logic length_bad_q1;
+  logic [WinSumWidth-1:0] win_sum_q1;
+  logic [PeriodNsWidth-1:0] period_ns_q1;
+  logic trace_zero_q1;
+  logic [LenWidth-1:0] count_less_q1;
+  len_t stride_q1;
+  logic signed [LenWidth:0] room_q1;
+  logic reinit_q1;
+  logic hp_reset_q1;
+
+  // Stage 2 registers
+  logic period_bad_q2;
+  logic range_bad_q2;
+  logic length_bad_q2;
+  logic [WinScaledWidth-1:0] win_scaled_q2;
+  logic [PeriodNsWidth-1:0] period_ns_q2;
+  logic trace_bad_q2;
+  logic [2*HalfWidth-1:0] part_ll_q2;
+  logic [2*HalfWidth-1:0] part_lh_q2;
+  logic [2*HalfWidth-1:0] part_hl_q2;
+  logic part_hh_q2;
+  logic signed [LenWidth:0] room_q2;
+  logic reinit_q2;
+  logic hp_reset_q2;
+
+  // Stage 3 registers
+  reason_t reason_q3;
+  logic reinit_q3;
+  logic hp_reset_q3;
+
+  logic [WinSumWidth-1:0] win_sum;
+  logic range_bad;
+  logic length_bad;
+  logic [ProductWidth-1:0] product;
+
+  // Check field ranges
+  always_comb begin
+    range_bad = 1'b0;
+    if (cfg_i.gauge == '0 || cfg_i.gauge > 9'(MaxGauge)) range_bad = 1'b1;
+    if (cfg_i.hp_k != '0 && (cfg_i.hp_k < 5'(MinHpK) || cfg_i.hp_k > 5'(MaxHpK))) range_bad = 1'b1;
+    if (cfg_i.out_mode > OUT_RAW_DIFF) range_bad = 1'b1;
+    if (cfg_i.avg_log2 > 3'(MaxAvgLog2)) range_bad = 1'b1;
+    if (cfg_i.gate_bins < 10'(MinGateBins) || cfg_i.gate_bins > 10'(MaxGateBins)) range_bad = 1'b1;
+  end
+
+  // Check the window length
+  assign length_bad = cfg_i.win_length[4:0] != '0 || cfg_i.win_length == '0
+      || cfg_i.win_length > len_t'(MaxBins);
+
+  // Sum the window extent in ADC samples
+  assign win_sum = WinSumWidth'(cfg_i.win_offset) + WinSumWidth'({cfg_i.win_length, 2'b00});
+
+  // Stage 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_bad_q1 <= 1'b0;
+      range_bad_q1 <= 1'b0;
+      length_bad_q1 <= 1'b0;
+      win_sum_q1 <= '0;
+      period_ns_q1 <= '0;
+      trace_zero_q1 <= 1'b0;
+      count_less_q1 <= '0;
+      stride_q1 <= '0;
+      room_q1 <= '0;
+      reinit_q1 <= 1'b0;
+      hp_reset_q1 <= 1'b0;
+    end else begin
+      period_bad_q1 <= cfg_i.period_ns < PeriodNsWidth'(MinPeriodNs)
+          || cfg_i.period_ns < round_trip_ns_i;
+      range_bad_q1 <= range_bad;
+      length_bad_q1 <= length_bad;
+      win_sum_q1 <= win_sum;
+      period_ns_q1 <= cfg_i.period_ns;
+      trace_zero_q1 <= cfg_i.trace_count == '0 || cfg_i.trace_stride == '0;
+      count_less_q1 <= cfg_i.trace_count - 1'b1;
+      stride_q1 <= cfg_i.trace_stride;
+      room_q1 <= $signed({1'b0, cfg_i.win_length}) - $signed({1'b0, cfg_i.trace_start});
+      reinit_q1 <= cfg_i.win_offset != last_cfg_i.win_offset
+          || cfg_i.win_length != last_cfg_i.win_length
+          || cfg_i.state_base != last_cfg_i.state_base
+          || cfg_i.nco_inc != last_cfg_i.nco_inc
+          || cfg_i.mf_set != last_cfg_i.mf_set;
+      hp_reset_q1 <= cfg_i.gauge != last_cfg_i.gauge
+          || cfg_i.hp_k != last_cfg_i.hp_k
+          || cfg_i.out_mode != last_cfg_i.out_mode;
+    end
+  end
+
+  // Stage 2: scale the window by 15 and form the partial products of the selection span
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_bad_q2 <= 1'b0;
+      range_bad_q2 <= 1'b0;
+      length_bad_q2 <= 1'b0;
+      win_scaled_q2 <= '0;
+      period_ns_q2 <= '0;
+      trace_bad_q2 <= 1'b0;
+      part_ll_q2 <= '0;
+      part_lh_q2 <= '0;
+      part_hl_q2 <= '0;
+      part_hh_q2 <= 1'b0;
+      room_q2 <= '0;
+      reinit_q2 <= 1'b0;
+      hp_reset_q2 <= 1'b0;
+    end else begin
+      period_bad_q2 <= period_bad_q1;
+      range_bad_q2 <= range_bad_q1;
+      length_bad_q2 <= length_bad_q1;
+      win_scaled_q2 <= {win_sum_q1, 4'b0000} - WinScaledWidth'(win_sum_q1);
+      period_ns_q2 <= period_ns_q1;
+      trace_bad_q2 <= trace_zero_q1 || room_q1 <= 0;
+      part_ll_q2 <= count_less_q1[HalfWidth-1:0] * stride_q1[HalfWidth-1:0];
+      part_lh_q2 <= count_less_q1[HalfWidth-1:0] * stride_q1[LenWidth-1:HalfWidth];
+      part_hl_q2 <= count_less_q1[LenWidth-1:HalfWidth] * stride_q1[HalfWidth-1:0];
+      part_hh_q2 <= count_less_q1[LenWidth-1:HalfWidth] != '0
+          && stride_q1[LenWidth-1:HalfWidth] != '0;
+      room_q2 <= room_q1;
+      reinit_q2 <= reinit_q1;
+      hp_reset_q2 <= hp_reset_q1;
+    end
+  end
+
+  // Sum the partial products; the high by high term alone already exceeds any window
+  assign product = ProductWidth'(part_ll_q2)
+      + (ProductWidth'(part_lh_q2) << HalfWidth)
+      + (ProductWidth'(part_hl_q2) << HalfWidth);
+
+  // Stage 3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reason_q3   <= '0;
+      reinit_q3   <= 1'b0;
+      hp_reset_q3 <= 1'b0;
+    end else begin
+      reason_q3.period <= period_bad_q2;
+      reason_q3.range <= range_bad_q2;
+      reason_q3.window <= length_bad_q2 || CompareWidth'(win_scaled_q2) > {period_ns_q2, 4'b0000};
+      reason_q3.trace <= trace_bad_q2 || part_hh_q2 || product >= ProductWidth'(unsigned'(room_q2));
+      reinit_q3 <= reinit_q2;
+      hp_reset_q3 <= hp_reset_q2;
+    end
+  end
+
+  assign reason_o   = reason_q3;
+  assign reinit_o   = reinit_q3;
+  assign hp_reset_o = hp_reset_q3;
+
+endmodule
