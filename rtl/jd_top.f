@@ -1,7 +1,17 @@
 rtl/jd_pkg.sv
 rtl/jd_rst_sync.sv
 rtl/jd_ram_sp.sv
+rtl/jd_cap_trim.sv
+rtl/jd_cap_tp_check.sv
 rtl/jd_adc_capture.sv
+rtl/jd_dc_pkg.sv
+rtl/jd_dc_sine_table.sv
+rtl/jd_dc_mul.sv
+rtl/jd_dc_tree.sv
+rtl/jd_dc_mixer.sv
+rtl/jd_dc_hb1.sv
+rtl/jd_dc_hb2.sv
+rtl/jd_dc_mf.sv
 rtl/jd_downconverter.sv
 rtl/jd_demod_pkg.sv
 rtl/jd_demod_cordic.sv

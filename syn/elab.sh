@@ -4,10 +4,9 @@ set -eu
 out=${1:-build/elab}
 mkdir -p "$out"
 files=$(grep -v '^#' rtl/jd_top.f | tr '\n' ' ')
-models=$(grep -v '^#' rtl/jd_sim_models.f | tr '\n' ' ')
+models=syn/fakeram_blackbox.sv
 cat > "$out/elab.ys" <<YS
 read_slang --top jd_top $models $files
-blackbox fakeram7_256x256 fakeram_256x64
 hierarchy -check -top jd_top
 proc
 flatten

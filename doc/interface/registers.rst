@@ -181,7 +181,7 @@ Address  Name            Type    Reset        Fields
 0x1C4    COEF_DATA       W       n/a          [15:0] coefficient, taken whatever ``pstrb_i`` holds. A write stores it at COEF_ADDR and increments COEF_ADDR[8:0].
 =======  ==============  ======  ===========  ==============================================================
 
-The coefficient memory has no reset value, so every phase of a set must be written before the set is used. COEF_DATA reads 0.
+The coefficient memory has no reset value, so every phase of a set must be written before the set is used. The memory stores four taps per word, and the write of tap 4k + 3 stores taps 4k to 4k + 3 together, so always write the 32 taps of a phase in ascending order from tap 0. COEF_DATA reads 0.
 
 Counters
 --------

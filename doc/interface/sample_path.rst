@@ -1,0 +1,191 @@
+Sample path
+===========
+
+The sample path turns the two converter words of each cycle into one complex sample per polarization and bin. The capture trims the 14-bit codes, flags overrange, checks the converter test patterns and opens the acquisition window after each launch. The downconverter mixes the trimmed samples to baseband with a numerically controlled oscillator (NCO), decimates them by four in two half-band filters and applies a 32-tap matched filter at the bin rate. Every operation is fixed-point and is given here bit-exactly, so you can build a bit-accurate model from this section alone.
+
+In this section, port cycle c is the cycle in which a word is present on ``adc_x_i`` and ``adc_y_i``, and x(c, i) is the code on lane i of that word (lane 0 earlier). Sample index 2c + i counts converter samples, and position 8c + 4i is the sample's position on the serializer timeline. Cycle R is the first cycle after reset, that is, the cycle that begins at the second rising edge of ``clk_i`` at which ``rst_ni`` is high.
+
+Trim
+----
+
+Each code is a 14-bit two's complement number. The trimmed sample of channel X is
+
+::
+
+   s = sat16(((((x << 2) + x_offset) · x_gain) + 2^13) >> 14)
+
+and channel Y uses ``y_offset`` and ``y_gain``. The offset is signed and counted in trimmed LSBs (a quarter of a converter LSB). The gain is a 16-bit unsigned number in which 0x4000 is 1.0. The shift is arithmetic, so the rounding is half up. sat16 clamps to -32768 .. 32767. After reset the offsets are 0 and the gains 0x4000, which gives s = 4x exactly. When the capture registers change in cycle w, the new offset applies from port cycle w - 1 and the new gain from port cycle w - 2, so the samples of port cycle w - 2 combine the old offset with the new gain.
+
+A sample is overranged when its code is -8192 or 8191, or when sat16 clamped it. The overrange bit of a cycle is set when any of the four samples of that cycle (two lanes, two channels) is overranged. A bin is overranged when any cycle of its slot is.
+
+Test patterns
+-------------
+
+When ``tp_enable`` is set, one checker per channel compares the codes with the converter's test pattern. ``tp_prbs`` selects the pattern, and the samples still flow down the sample path unchanged.
+
+==========  =======================================================================================
+Pattern     Next code from the previous ones
+==========  =======================================================================================
+Ramp        p(k) = p(k-1) + 1, modulo 2^14
+PRBS        Bit stream b(n) = b(n-14) XOR b(n-15) (PRBS-15, x^15 + x^14 + 1, not inverted). Code k holds bits b(14k) .. b(14k+13), with b(14k) in bit 13. So bit 13 of p(k) is p(k-1)[13] XOR p(k-2)[0], and bit j < 13 is p(k-1)[j] XOR p(k-1)[j+1].
+==========  =======================================================================================
+
+The code index k runs over lane 0 and then lane 1 of each cycle. The generator may start from any state except all zeros.
+
+A checker is unlocked after reset and while ``tp_enable`` is clear, and a change of ``tp_prbs`` unlocks it. While unlocked it predicts each code from the two codes received before it. It locks after 8 consecutive cycles in which both codes of the channel match their prediction. While locked it predicts each code from its own expected sequence, which it seeds with the received codes at lock, and every code that differs from its expected value adds 1 to the channel's error count. The checker unlocks after 4 consecutive cycles in which both codes of the channel differ from their expected values. Errors are counted only while locked.
+
+==================  =====================================================================================
+Output              Meaning
+==================  =====================================================================================
+``tp_lock_x``       X checker locked
+``tp_lock_y``       Y checker locked
+``tp_err_x``        X error count, 32-bit, saturates at 2^32 - 1, cleared while ``tp_clear`` is set
+``tp_err_y``        Y error count, as X
+``tp_err`` event    Asserted for one cycle for every cycle in which at least one error is counted
+==================  =====================================================================================
+
+Counts are not cleared by ``tp_enable``. The counts follow the codes by 3 cycles and the event by 4.
+
+Acquisition window
+------------------
+
+The window is built from bin slots of two cycles. Slot parity is fixed by reset: a slot starts at every port cycle c for which c - R is even.
+
+A launch event with serializer bin ``ser_bin`` in cycle c_L has its launch edge at position E = 8·c_L + ser_bin. The window of the pulse starts at position p = E + 4·``win_offset``, where ``win_offset`` and ``win_length`` are taken from the launch's ring entry when the launch arrives. The window opens at the slot that contains p. Call c_0 the first port cycle of that slot. The alignment phase is a = p - 8·c_0, from 0 to 15. Bin b of the pulse is the slot that starts at port cycle c_0 + 2b, for b from 0 to ``win_length`` - 1, and its output is the matched-filter output centred on position p + 16·b.
+
+A launch is ignored when the previous window has not opened yet, when the previous window is still open at c_0, or when its window length is 0. An assertion fires in the first two cases. A valid configuration never causes any of them, because the control rejects a window that does not fit in the period. Windows may follow each other without a gap.
+
+The window reaches the rest of the block as sideband bits that travel with the samples. The capture output of port cycle c leaves the capture 5 cycles later, at cycle c + 5, and carries:
+
+==============  ============================================================
+Field           Value
+==============  ============================================================
+``win``         Set on both cycles of every in-window slot
+``sop``         Set on both cycles of bin 0
+``eop``         Set on both cycles of the last bin
+``ring_idx``    The launch's ring index, held from bin 0 to the last bin. Outside a window it is the ring index of the latest launch, from port cycle c_L - 1 on.
+``align``       The alignment phase a, held from bin 0 to the last bin
+``ovr``         Overrange bit of the cycle's four samples
+==============  ============================================================
+
+``cap_desc_o`` is valid for one cycle at c_0 + 5, together with the first cycle of bin 0, and carries the ring index and the alignment phase. The ``ovr_bin`` event is asserted for one cycle at c_0 + 2b + 7 for every overranged in-window bin b. ``idle_o`` is set when no launch is being taken in, no window is pending or open, and no in-window cycle is left in the capture's output pipeline.
+
+NCO and mixer
+-------------
+
+The NCO is a 32-bit phase accumulator that free-runs from reset. The phase advances by the increment from each sample to the next, modulo 2^32. The increment of port cycle c is used for the step from lane 0 to lane 1 of cycle c and for the step from lane 1 of cycle c to lane 0 of cycle c + 1. It is set to 0x3000_0000 by reset and is loaded with the ``nco_inc`` of the ring entry that ``ring_idx`` names, at two kinds of port cycle:
+
+* a cycle outside any window whose ``ring_idx`` differs from that of the cycle before, which is c_L - 1 for a launch outside a window and the first cycle after the window for a launch during one,
+* the first cycle of a pulse's bin 0 (c_0).
+
+The first load gives the pulse its increment from its launch on, so that the samples ahead of its bin 0, which the filters also use, are mixed with the pulse's own frequency. The second repeats it. It matters only when a pulse has the same ring index as the one before, which can happen only for the first pulse after reset or arming. With a constant increment the phase of lane i at port cycle c is
+
+::
+
+   theta(c, i) = (2·(c - R) + 10 + i) · nco_inc  mod 2^32
+
+The NCO does not restart at a launch. Every bin therefore sees the phase that a continuous 200 MHz reference coherent with ``clk_i`` would have at its sample, which is what you need when the acousto-optic modulator is driven by such a reference. If the modulator drive restarts at each launch instead, every bin of a pulse gets the same extra phase, and the gauge difference removes it. The nominal increment for the 200 MHz IF is 0x3000_0000.
+
+The oscillator uses a quarter-wave sine table of 1,024 entries with amplitude 32767, sampled at half-step offsets:
+
+::
+
+   T[i]   = round(32767 · sin(2π · (i + 0.5) / 4096)),   i = 0 .. 1023
+   n      = theta[31:20]
+   sin(n) = T[n[9:0]] if n[11:10] = 0,  T[1023 - n[9:0]] if 1,  -T[n[9:0]] if 2,  -T[1023 - n[9:0]] if 3
+   cos(n) = sin((n + 1024) mod 4096)
+
+The mixer multiplies each trimmed sample by e^(-jθ). For channel X (Y alike):
+
+::
+
+   mI(c, i) = (s(c, i) ·  cos(n) + 2^13) >> 14
+   mQ(c, i) = (s(c, i) · -sin(n) + 2^13) >> 14
+
+The results are 18-bit two's complement and never need saturation (\|m\| ≤ 65534). One mixer LSB is half a trimmed LSB, so a full-scale tone at the IF gives a baseband amplitude of 32767 mixer LSBs after the first half-band.
+
+Half-band decimators
+--------------------
+
+Both decimators are symmetric half-band filters with a centre tap of 2^16 and unity gain at DC (the coefficients of each filter sum to 2^17). The I and Q parts of each channel are filtered separately with the same coefficients.
+
+The first decimator runs at the converter rate and keeps one output per cycle, centred on lane 0:
+
+::
+
+   y1(c) = (2^16 · m(c, 0) + Σ_{k=1..4} g_k · (m(c + k - 1, 1) + m(c - k, 1)) + 2^16) >> 17
+
+The second runs at one sample per cycle and keeps one output per slot, centred on the slot's first cycle c_s:
+
+::
+
+   u(c_s) = (2^16 · y1(c_s) + Σ_{k=1..10} h_k · (y1(c_s + 2k - 1) + y1(c_s - 2k + 1)) + 2^16) >> 17
+
+Both results are 18-bit two's complement and need no saturation. The sums of the absolute coefficients bound the results to \|y1\| ≤ 83,918 and \|u\| ≤ 131,062.
+
+====  ========  ========
+k     g_k       h_k
+====  ========  ========
+1     39738     41373
+2     -8870     -12891
+3     2222      6747
+4     -322      -3903
+5               2275
+6               -1272
+7               661
+8               -307
+9               120
+10              -35
+====  ========  ========
+
+At the converter rate the first filter has its passband up to 0.1 of the sample rate (106.7 MHz) and its stopband from 0.4 (426.7 MHz), where the mixer's image at -400 MHz falls. The second has its passband up to 0.19 of its input rate (101.3 MHz) and its stopband from 0.31 (165.3 MHz). The bin-rate signal is therefore band-limited well inside its Nyquist band, which the sub-bin phases of the matched filter rely on. The design document lists the computed ripple and attenuation.
+
+Matched filter
+--------------
+
+The matched filter holds 16 phases of 32 real 16-bit coefficients in each of two sets. The pulse's ring entry selects the set (``mf_set``) and the output shift (``mf_shift``), and the pulse's alignment phase a selects the phase. The filter switches to the new pulse's coefficients and shift at the pulse's bin 0 and never mixes two pulses. For bin b of a pulse whose window opens at c_0, each part of each channel (I and Q of X and Y) is
+
+::
+
+   acc(b) = Σ_{t=0..31} coef[set][a][t] · u(c_0 + 2·(b + 16 - t))
+   out(b) = symsat15(rhe(acc(b) / 2^(12 + mf_shift)))
+
+rhe rounds to the nearest integer with ties to even. symsat15 clamps to -16383 .. 16383, so -16384 never appears and a value can always be negated within 15 bits. The accumulator needs 38 bits.
+
+Tap 16 multiplies the sample centred at the start of the bin's slot and lower taps multiply later samples. For bin b to be centred on position p + 16b, write into phase a the template delayed by a sixteenths of a bin:
+
+::
+
+   coef[set][a][t] = round(A · w(16 - t - a/16))
+
+where w(τ) is the real template τ bins from its centre (for a matched filter, the pulse envelope) and A sets the scale. The template can span from -15.94 to +16 bins.
+
+Coefficient memory
+~~~~~~~~~~~~~~~~~~
+
+Coefficients are written one at a time through the coefficient write port of the control, which gives the set, phase, tap and 16-bit value. The memory stores four taps per 64-bit word at word address {set, phase, tap[4:2]}, with tap t in bits 16·(t mod 4) + 15 .. 16·(t mod 4).
+
+Writes are staged. A write puts its value into lane tap[1:0] of a 64-bit staging word, and a write to lane 3 stores the whole staging word at the address of that write. You must therefore write all four taps of a word, with tap 4k + 3 last, and writing every phase in ascending tap order does this. A lane you do not write keeps the value staged for the previous word. The memory is not initialized, so write every phase of a set before a pulse uses it.
+
+A pulse reads its 32 coefficients once, in the 12 cycles after its bin 0 leaves the second half-band (from c_0 + 48), and uses them from its bin 0 on. Write the set that the running pulses do not use, and switch ``mf_set`` with APPLY. A write to the set in use takes effect at the first pulse whose read starts after the store. A stored word is never delayed by more than one cycle.
+
+Latency
+-------
+
+All delays are fixed and independent of configuration.
+
+================================================  ====================
+Event                                             Cycle
+================================================  ====================
+Capture output of port cycle c (``adc_o``)        c + 5
+``cap_desc_o`` of a window opening at c_0          c_0 + 5
+``ovr_bin`` event of bin b                        c_0 + 2b + 7
+Downconverter output of bin b (``dc_o``)          c_0 + 2b + 91
+================================================  ====================
+
+The bin centred on position P = p + 16b therefore leaves the downconverter 91 cycles after the port cycle of its slot start, at cycle (P - a)/8 + 91. ``dc_o.hdr.valid`` is high for one cycle per in-window bin and never on two consecutive cycles. ``hdr.bin`` counts from 0 at ``sop``, ``eop`` marks the last bin, ``hdr.ring_idx`` is the pulse's ring index and ``ovr`` is the bin's overrange bit.
+
+Reset
+-----
+
+Reset clears the NCO, the window state, the test-pattern checkers and counts, the staging word and the pending window. It does not clear the coefficient memory. A launch that arrives before the capture has left reset is lost, and the scheduler never sends one then.
