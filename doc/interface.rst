@@ -177,19 +177,19 @@ Trailer beat:
 Bits       Field
 =========  =====================================================================
 23:0       Streamer-invalidated bins (late, skipped, stale, R error)
-47:24      Other invalid bins (reinitialized pulse, gauge edge, bad partner, averaged with an invalid bin)
+47:24      Other invalid bins (reinitialized pulse, gauge edge, bad partner, the bin's own fade, averaged with an invalid bin)
 71:48      Faded bins
 95:72      Overranged bins
 119:96     Samples lost to the host and sent as the invalid code
 127:120    0xE5
 =========  =====================================================================
 
-The counts cover every bin of the pulse's window. A bin is counted in one of the first two fields at most, by the first reason in the table's order.
+The counts cover every bin of the pulse's window. A bin is counted in one of the first two fields at most, by the first reason in the table's order. A faded bin is counted both as other invalid and as faded.
 
 Host backpressure
 ~~~~~~~~~~~~~~~~~
 
-A FIFO of at least 64 beats sits in front of the stream. A trace starts only if the previous trace's trailer is already in the FIFO and the FIFO has room for both header beats. Otherwise the whole trace is skipped, nothing of it is sent, and CNT_TRACE_SKIPPED counts it. A sample that finds the FIFO full is not stored. It is owed and is sent later as the invalid code in its place, and CNT_HOST_LOST counts it. The trailer follows the last owed sample. A started trace therefore always has its stated length and framing, and the sample path is never held.
+A FIFO of at least 64 beats sits in front of the stream. A trace starts only if the previous trace's trailer is already in the FIFO and the FIFO has room for both header beats. Otherwise the whole trace is skipped, nothing of it is sent, and CNT_TRACE_SKIPPED counts it. A sample that finds the FIFO full is not stored. It is owed and is sent later as the invalid code in its place, and CNT_HOST_LOST counts it. The loss is decided per beat of eight samples, as the gauge filter and trace packer section describes. The trailer follows the last owed sample. A started trace therefore always has its stated length and framing, and the sample path is never held.
 
 Reset and drain
 ---------------
