@@ -14,10 +14,141 @@ module jd_state_streamer (
     output logic                   idle_o
 );
 
-  // Placeholder body until the unit lands
-  assign rec_rsp_o = '0;
-  assign axi_req_o = '0;
-  assign stream_events_o = '0;
-  assign idle_o = 1'b1;
+  import jd_pkg::*;
+
+  logic res_valid;
+  logic [SeqWidth-1:0] res_seq;
+  logic [BurstIndexWidth:0] res_burst;
+  logic [BurstIndexWidth-1:0] map_rd_idx;
+  logic map_rd_bit;
+  logic map_drop;
+  logic [BurstIndexWidth-1:0] map_drop_idx;
+  logic map_fail;
+  logic [BurstIndexWidth-1:0] map_fail_idx;
+  logic map_clear;
+  logic [BurstIndexWidth-1:0] map_clear_idx;
+  logic read_idle;
+  logic write_idle;
+  logic idle_q;
+
+  // Read side
+  jd_stream_read u_read (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_i   (enable_i),
+      .ring_i     (ring_i),
+      .rec_req_i  (rec_req_i),
+      .rec_rsp_o  (rec_rsp_o),
+      .ar_valid_o (axi_req_o.ar_valid),
+      .ar_o       (axi_req_o.ar),
+      .r_ready_o  (axi_req_o.r_ready),
+      .ar_ready_i (axi_rsp_i.ar_ready),
+      .r_valid_i  (axi_rsp_i.r_valid),
+      .r_id_i     (axi_rsp_i.r_id),
+      .r_data_i   (axi_rsp_i.r_data),
+      .r_error_i  (axi_rsp_i.r_resp[1]),
+      .r_last_i   (axi_rsp_i.r_last),
+      .res_valid_i(res_valid),
+      .res_seq_i  (res_seq),
+      .res_burst_i(res_burst),
+      .map_idx_o  (map_rd_idx),
+      .map_bit_i  (map_rd_bit),
+      .late_o     (stream_events_o.late),
+      .skipped_o  (stream_events_o.skipped),
+      .stale_o    (stream_events_o.stale),
+      .rerr_bin_o (stream_events_o.rerr_bin),
+      .rerr_o     (stream_events_o.rerr),
+      .idle_o     (read_idle)
+  );
+
+  // Write side
+  jd_stream_write u_write (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable_i),
+      .ring_i         (ring_i),
+      .rec_wr_i       (rec_wr_i),
+      .aw_valid_o     (axi_req_o.aw_valid),
+      .aw_o           (axi_req_o.aw),
+      .w_valid_o      (axi_req_o.w_valid),
+      .w_o            (axi_req_o.w),
+      .b_ready_o      (axi_req_o.b_ready),
+      .aw_ready_i     (axi_rsp_i.aw_ready),
+      .w_ready_i      (axi_rsp_i.w_ready),
+      .b_valid_i      (axi_rsp_i.b_valid),
+      .b_id_i         (axi_rsp_i.b_id),
+      .b_error_i      (axi_rsp_i.b_resp[1]),
+      .map_drop_o     (map_drop),
+      .map_drop_idx_o (map_drop_idx),
+      .map_fail_o     (map_fail),
+      .map_fail_idx_o (map_fail_idx),
+      .map_clear_o    (map_clear),
+      .map_clear_idx_o(map_clear_idx),
+      .res_valid_o    (res_valid),
+      .res_seq_o      (res_seq),
+      .res_burst_o    (res_burst),
+      .dropped_o      (stream_events_o.dropped),
+      .berr_o         (stream_events_o.berr),
+      .idle_o         (write_idle)
+  );
+
+  // Failed-write map
+  jd_stream_fail_map #(
+      .Bursts(1 << BurstIndexWidth)
+  ) u_fail_map (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .set_a_i    (map_drop),
+      .set_a_idx_i(map_drop_idx),
+      .set_b_i    (map_fail),
+      .set_b_idx_i(map_fail_idx),
+      .clear_i    (map_clear),
+      .clear_idx_i(map_clear_idx),
+      .rd_idx_i   (map_rd_idx),
+      .rd_bit_o   (map_rd_bit)
+  );
+
+  // Drain complete
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= !enable_i && read_idle && write_idle;
+    end
+  end
+
+  assign idle_o = idle_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Pulse n's attempt for the burst has been made and is no longer in the write queue
+  logic ar_issue;
+  logic [SeqWidth-1:0] ar_prev_seq;
+  logic [BurstIndexWidth-1:0] ar_burst;
+  logic [SeqWidth-1:0] attempt_dist;
+  logic attempt_made;
+  logic attempt_open;
+
+  assign ar_issue = u_read.issue;
+  assign ar_prev_seq = u_read.rd_prev_seq_q;
+  assign ar_burst = u_read.rd_burst_q[BurstIndexWidth-1:0];
+  assign attempt_dist = u_write.last_seq_q - ar_prev_seq;
+  assign attempt_made = u_write.last_valid_q && (((attempt_dist != '0) && !attempt_dist[SeqWidth-1]) ||
+      ((attempt_dist == '0) && (u_write.last_burst_q >= ar_burst)));
+
+  always_comb begin
+    attempt_open = 1'b0;
+    for (int i = 0; i < $size(u_write.q_seq_q); i++) begin
+      if (u_write.q_valid_q[i] && (u_write.q_seq_q[i] == ar_prev_seq) &&
+          (u_write.q_burst_q[i] == ar_burst)) begin
+        attempt_open = 1'b1;
+      end
+    end
+  end
+
+  a_read_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!ar_issue || (attempt_made && !attempt_open)))
+  else $error("%m: a_read_after_write");
+`endif
 
 endmodule

@@ -16,6 +16,9 @@ rtl/jd_downconverter.sv
 rtl/jd_demod_pkg.sv
 rtl/jd_demod_cordic.sv
 rtl/jd_phase_demod.sv
+rtl/jd_stream_fail_map.sv
+rtl/jd_stream_read.sv
+rtl/jd_stream_write.sv
 rtl/jd_state_streamer.sv
 rtl/jd_gauge_filter.sv
 rtl/jd_trace_packer.sv

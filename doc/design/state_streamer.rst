@@ -1,0 +1,208 @@
+State streamer design
+=====================
+
+The streamer is split into a read side (``jd_stream_read``), a write side (``jd_stream_write``) and the failed-write map (``jd_stream_fail_map``). The top, ``jd_state_streamer``, only connects them to the AXI4 structs and registers ``idle_o``. The two sides share no state except two narrow paths: the write side tells the read side which write attempt is the oldest one still unresolved, and the read side looks up one map bit per read it issues.
+
+Every queue in the streamer is a ring indexed by pointers one bit wider than its index, so full and empty differ by the wrap bit and every occupancy is one small subtraction. No structure is searched. The only wide compare is the supersede check on the 64-entry attempt queue, which runs on flops once per dropped burst.
+
+Storage
+-------
+
+==========================  ==========================  =========================================
+Structure                   Implementation              Contents
+==========================  ==========================  =========================================
+Prefetch buffer             2 x fakeram7_256x256        32 slots of 16 beats, even beats in RAM 0
+Prefetch slot table         flops, 32 entries           Tag bits of seq, burst index, map bit,
+                                                        16 beat error bits
+Write buffer                1 x fakeram7_256x256        16 bursts of 16 beats
+Write address table         flops, 16 entries           Address bits 39:9 of the burst
+Attempt queue               flops, 64 entries           Valid, superseded, burst index, seq
+W FIFO                      flops, 4 beats plus output  256-bit data and WLAST
+Failed-write map            flops, 4,096 bits           One bit per burst index
+==========================  ==========================  =========================================
+
+Read side
+---------
+
+Read pointer
+~~~~~~~~~~~~
+
+The read pointer names the next burst to read: the pulse's ring index, seq, burst, burst count, state base and reinit flag. It is loaded in three ways.
+
+- At the bin 0 request of a reinitialized pulse, it is loaded with that pulse, marked as having nothing to read.
+- When it has passed the last burst of the pulse that the demodulator is in (or that pulse has nothing to read), it is loaded with the next ring entry at burst 0. This is the read-ahead across the pulse boundary. It waits until the demodulator has reached the pulse, because only then is the next entry due, and until that entry is valid and holds the next seq, so a stale entry is never read.
+- At a bin 0 request of a pulse that it does not point to (or to the pulse after), it is loaded with that pulse at burst 1.
+
+Each request of the pointer's pulse moves the pointer past the requested burst if it is not already past it, which is how a burst whose bins have started is skipped. The jump is a single 13-bit increment of the request's burst index, so a pointer that fell behind catches up in one cycle. While ``enable_i`` is low the pointer is invalid, and the next bin 0 request loads it again.
+
+Issue
+~~~~~
+
+A read is issued in a cycle without a registered request when the pointer is valid, not on a reinitialized pulse and not past its last burst, fewer than 32 slots are in use, the interlock allows it, and the AR register is free. Skipping the request cycles halves the issue rate to one AR every two cycles, which is 32 times the needed rate, and it keeps the pointer update and the issue decision apart.
+
+The issue writes the AR register (address ``{base + burst[11:3], burst[2:0], 9'b0}``, one 28-bit add), and writes the slot entry at the allocation pointer with the low four bits of the seq, the burst index and the failed-write bit read from the map in the same cycle.
+
+The interlock compares the read pointer with the write side's oldest unresolved attempt (see the write side). The read (s, k) may go when the attempt pointer is past (s-1, k): the 16-bit difference of the seqs is positive, or it is zero and the attempt's burst is greater than k. The write side registers its pointer, and the map is updated in the same cycle as the pointer moves, so a read always sees the map bit of the attempt it waited for.
+
+Slots
+~~~~~
+
+Three pointers walk the 32 slots in the same order:
+
+=========  ===============================================================
+Pointer    Moves when
+=========  ===============================================================
+alloc      A read is issued
+arr        The last R beat of the slot is accepted (a beat counter follows
+           the beats within the slot)
+use        The request for the last bin of the slot's burst is answered,
+           or a flush sets it to alloc
+=========  ===============================================================
+
+A slot is in use from its allocation until both arr and use have passed it, so the number of slots in use is the larger of alloc - arr and alloc - use. The data of a late or flushed slot is still written into the RAM when it arrives, and the slot is reused only after that. This also bounds the outstanding reads by 32 without a separate counter.
+
+A request is matched against the slot at the use pointer only. If that slot belongs to the request's pulse and burst, the record is there once arr has passed the slot, or arr is on the slot and its beat counter is above the record's beat. Otherwise the burst was never read and the bin is SKIPPED (or LATE during a drain).
+
+Prefetch RAMs and RREADY
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Beat j of slot s is at address ``{s, j[3:1]}`` of RAM ``j[0]``. An R beat is registered and written one cycle after it is accepted, and the read-out reads its RAM two cycles after it classifies a request. The classification cycle therefore knows which RAM the read-out will use in the cycle that the next accepted beat would be written, and it registers RREADY low for that one cycle if the beat goes to the same RAM. Consecutive R beats alternate between the RAMs and the read-out uses a RAM at most once per bin slot, so RREADY is never low for two cycles in a row and the R channel keeps at least half its bandwidth, against a need of one beat in four cycles.
+
+Read-out pipeline
+~~~~~~~~~~~~~~~~~
+
+The request is valid on ``rec_req_i`` in cycle t.
+
+=====  ===============================================================================
+Cycle  Work
+=====  ===============================================================================
+t      Request on the port
+t+1    Request registered. Ring entry at sop, slot match, arrival check, first status
+       (REINIT, SKIPPED, LATE or read), RREADY for t+2, use pointer and read pointer
+t+2    Status and RAM address registered
+t+3    RAM read enable and address driven from a register
+t+4    RAM output valid, record half and RAM selected
+t+5    Record registered. Beat error gives RERR, tag or map bit gives STALE
+t+6    Response registered
+t+7    Response registered
+t+8    Response on ``rec_rsp_o`` with its event strobe
+=====  ===============================================================================
+
+The two spare stages at t+6 and t+7 can absorb a further register if synthesis needs one before the tag compare.
+
+Write side
+----------
+
+Attempt queue
+~~~~~~~~~~~~~
+
+Each accepted burst takes one entry of a 64-entry queue from its first record until it is resolved. Six pointers walk the queue in order:
+
+=========  ============================================================
+Pointer    Moves when
+=========  ============================================================
+col        A burst is accepted at its first record
+cc         The last beat of a burst is written into the buffer
+aw         An AW is loaded into the AW register, or a burst is discarded
+rd         The last beat of a burst is read for W, or a burst is discarded
+wd         The last W beat of a burst is accepted, or a burst is discarded
+res        A B response is accepted, or a burst is discarded
+=========  ============================================================
+
+The buffer slot of an entry is its index modulo 16. Entries from wd to col hold buffer space, at most 16, so two live entries never share a slot. Entries from res to aw are outstanding writes, at most 32, so at most 48 entries are live.
+
+Collection and drop
+~~~~~~~~~~~~~~~~~~~
+
+A record is registered on arrival. The first record of a burst is accepted when ``enable_i`` is high and col - wd is below 16. Otherwise the burst is dropped: a registered drop event sets the map bit, fires ``dropped``, and marks every live entry of the same burst index as superseded. An even record waits in a holding register, and the odd record completes the beat, which is written into the buffer in the next cycle. The beat write has priority on the buffer port. Record beats come at most once every four cycles, so W reads get at least three cycles in four.
+
+AW, W and B
+~~~~~~~~~~~
+
+An AW is loaded when a complete burst is waiting, fewer than 32 writes are loaded and unresolved, and the AW register is free. W reads start as soon as the burst's AW is loaded. They run ahead into a four-beat FIFO behind the W output register, limited by a count of beats read and not yet accepted (at most five). With the read, the RAM output and the FIFO write, a beat reaches the W register three cycles after its read, and five credits keep the W channel at one beat per cycle.
+
+A B response resolves the entry at res. SLVERR or DECERR sets the map bit and fires ``berr``. OKAY clears the bit unless the entry is superseded. The map gives a set priority over a clear, so a drop and an older OKAY of one burst in the same cycle leave the bit set.
+
+Drain
+~~~~~
+
+While ``enable_i`` is low no AW is loaded and every new burst is dropped. A complete burst that is still in the buffer is discarded once everything older has resolved (res, wd and aw equal and no AW valid). The discard moves aw, rd, wd and res together, sets the map bit through the same port as a B error and fires ``dropped``. Waiting for the older writes means a discard never needs the supersede check, because no older write of the burst can still be outstanding. A discard also waits out a cycle in which a drop is reported, so the two never fall on one ``dropped`` strobe.
+
+Interlock pointer
+~~~~~~~~~~~~~~~~~
+
+The write side registers the oldest unresolved attempt each cycle: the (seq, burst) of the entry at res when the queue is not empty, or otherwise the last attempt made (accepted or dropped) with its burst plus one. Dropped attempts are not in the queue. They count as resolved once every older entry is, which is stricter than the rule needs but keeps the comparison to one pointer. The pointer is invalid until the first write attempt after reset, and no read is issued before that.
+
+Failed-write map
+----------------
+
+The map is 4,096 flops with two set ports (drop, and B error or discard) and one clear port (B OKAY). The next value is ``(map & ~clear) | set``. The read side reads one bit through a 4,096-to-1 multiplexer from the read pointer's burst register into the slot table register.
+
+Timing
+------
+
+The deepest paths are expected in the issue decision (a 16-bit seq difference and a 13-bit compare, and two 6-bit pointer differences, feeding the AR register enable and the slot writes), the map read multiplexer (12 levels of 2-to-1 selection between two registers), and the supersede check (64 12-bit equality compares from the registered drop index). Each path has one narrow add at most.
+
+The unit alone was synthesized with ``make synth JD_DESIGN=jd_state_streamer`` and timed at the synthesis stage, before placement, with the port budgets of the block's constraints.
+
+==========================  =======================================================
+Result                      Value
+==========================  =======================================================
+Setup, slow corner          +693.3 ps worst slack, from ``ring_i`` into the read
+                            pointer (next entry's seq compare)
+Setup, fast corner          +1017.3 ps worst slack
+Hold, slow corner           +47.9 ps worst slack
+Hold, fast corner           -1.9 ps worst slack on 256 endpoints, the data pins of
+                            the write buffer macro
+Cells                       59,969
+Area                        16,827 um^2
+==========================  =======================================================
+
+The fast-corner hold misses are on flop-to-macro paths that hold repair after placement is expected to fix. Layout (``make pnr``) has not been run on the unit, so that is not yet shown. The failed-write map (4,096 flops with their decoders and a 4,096-to-1 read multiplexer) is expected to be the largest share of the cells, but the netlist was flattened and the split was not measured.
+
+Assertions
+----------
+
+Every property except a_reset_quiet is a clocked assertion of one expression over the design's registers and a few auxiliary registers, so a formal harness can reuse it. a_reset_quiet needs two cycles of reset in its antecedent, because the registers take their reset value at the first clock edge when reset starts low in simulation. The submodules define their properties through a local macro, the top states a_read_after_write directly, and all of them are left out when ``SYNTHESIS`` is defined.
+
+======================================  ==================================================================
+Property                                Checks
+======================================  ==================================================================
+a_read_order                            Reads of one pulse in strictly ascending burst order
+a_write_order                           Writes of one pulse in strictly ascending burst order
+a_read_bound                            At most 32 slots in use, so at most 32 outstanding reads
+a_write_bound                           At most 32 writes loaded and unresolved
+a_buffer_bound                          At most 16 bursts in the write buffer
+a_queue_bound                           At most 64 live attempts
+a_use_behind_alloc, a_arr_behind_alloc  Slot pointers stay in range
+a_pending_bound, a_fifo_bound           W credits and the W FIFO stay in range
+a_read_after_write                      An issued read's previous-pulse attempt was made and is no longer in the attempt queue (checked against the queue, not the pointer)
+a_ar_interlock                          An issued read passed the pointer interlock
+a_ar_enable, a_aw_enable                No AR or AW loaded while ``enable_i`` is low
+a_ar_reinit                             No read for a reinitialized pulse
+a_ar_stable, a_aw_stable, a_w_stable    VALID held until READY with a stable payload
+a_reset_quiet                           No VALID or READY raised while reset is held
+a_rsp_latency                           A response exactly RecReadLatency cycles after each request
+a_r_issued, a_b_issued                  R and B only for issued bursts
+a_r_id, a_b_id                          R and B with ID 0
+a_r_last, a_wlast                       RLAST and WLAST on the sixteenth beat only
+a_w_after_aw                            W beats only for a loaded AW
+a_ram_port                              The two prefetch RAM users never meet on one RAM
+a_record_pairs                          A record beat never waits behind another beat write
+a_burst_whole                           Every write burst is collected whole before the next begins
+a_drop_strobe                           A drop and a discard never share a cycle
+a_slots_aligned                         A pulse that is not reinitialized finds no slots of another pulse
+a_use_order                             The use pointer never lags the requested burst of its pulse
+a_req_eop, a_wr_eop                     End of pulse only on the last bin of a burst
+a_req_entry                             The ring entry of a new pulse is valid
+======================================  ==================================================================
+
+Limitations
+-----------
+
+- When the read latency stays above the look-ahead of 2,048 cycles, every bin is late, because reads are still issued for the nearest bursts. A latency burst leaves the state intact and the streamer recovers once the latency falls.
+- A dropped write can hold back later reads until every older write has its B response, because the interlock resolves attempts in order.
+- The map has one bit per burst index and ignores the state base. A change of state base reinitializes the pulse, so the alias has no effect on the records.
+- The seq of each pulse must be one more than that of the pulse before it, across ENABLE cycles too, because the interlock compares seqs.
+- The write side relies on the bin stream rules. If a burst's records stopped part way, the next burst's completion would advance the complete pointer past it and its AW would carry stale buffer data. a_burst_whole flags that case, and the design does not recover from it.
+- The failed-write map is held in flops, which makes the unit large (see Timing). A map in a RAM macro would need a read-modify-write queue for its three update sources, and that has not been designed.

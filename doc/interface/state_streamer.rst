@@ -1,0 +1,159 @@
+State streamer
+==============
+
+The state streamer keeps the 128-bit record of every bin in external memory. It reads each pulse's records ahead of the demodulator through the AXI4 manager port, answers every record request after a fixed latency, and writes the new records from the gauge filter back. The sample path never waits for it. A record that is not available in time is reported with a status other than HIT, and the bin is then reinitialized by the units downstream.
+
+The burst shape, IDs and attributes of the manager port are given in the AXI4 manager section of the interface specification. The record layout and the statuses are given in the record and memory layout section. This section gives the order, the bounds and the timing that you can observe at the ports.
+
+Ports
+-----
+
+=================  ===  =================  ============================================================
+Port               Dir  Type               Function
+=================  ===  =================  ============================================================
+clk_i              in   logic              Sample clock
+rst_ni             in   logic              Asynchronous reset, active low
+enable_i           in   logic              CTRL.ENABLE, low starts a drain
+ring_i             in   ring_t             Configuration ring of the last four pulses
+rec_req_i          in   rec_req_t          Record request from the demodulator, one per bin
+rec_rsp_o          out  rec_rsp_t          Record and status, RecReadLatency (8) cycles after the request
+rec_wr_i           in   rec_wr_t           New record from the gauge filter, one per bin
+axi_req_o          out  axi_req_t          AXI4 manager outputs
+axi_rsp_i          in   axi_rsp_t          AXI4 manager inputs
+stream_events_o    out  stream_events_t    One-cycle event strobes towards the counters
+idle_o             out  logic              Drain complete
+=================  ===  =================  ============================================================
+
+Every output is driven from a register.
+
+Terms
+-----
+
+Burst k of a pulse holds the records of bins 32k to 32k + 31 at ``{STATE_BASE, 12'h000} + 512·k``. A pulse of WIN_LENGTH bins has WIN_LENGTH/32 bursts. A pulse is identified by its acquisition sequence number (``ring_entry_t.seq``), which you must increase by exactly one from each launch to the next. The previous pulse of pulse n is pulse n-1, and its expected tag is ``(seq - 1) mod 16``.
+
+A write attempt is made for every burst of every pulse at its first record (the record of bin 32k on ``rec_wr_i``). The attempt is either accepted into the write buffer or dropped. An accepted attempt is later issued on AW, or discarded by a drain. An attempt is resolved when its B response has been accepted, or when it was dropped or discarded.
+
+Record requests
+---------------
+
+The demodulator sends one request per bin on ``rec_req_i`` following the bin stream conventions. The streamer reads ``ring_i[ring_idx]`` at the request with ``sop`` set and uses that entry for the whole pulse. The response for a request that is valid in cycle t is valid on ``rec_rsp_o`` in cycle t + 8, every time, whatever the memory does.
+
+The status of a request for bin b of pulse n, in cycle t, is the first of these that applies:
+
+==========  =====================================================================================
+Status      Condition
+==========  =====================================================================================
+REINIT      The ring entry of pulse n has ``reinit`` set. No read is ever issued for such a pulse.
+SKIPPED     ARVALID for burst b/32 of pulse n had not been raised by cycle t + 1, and ``enable_i``
+            was high in cycle t.
+LATE        ARVALID for the burst had not been raised by cycle t + 1 and ``enable_i`` was low in
+            cycle t, or the R beat that holds the record had not been accepted (RVALID and RREADY)
+            by cycle t.
+RERR        The R beat that holds the record had RRESP of SLVERR or DECERR.
+STALE       The record's tag differs from the expected tag, or the burst's failed-write bit was set
+            in the cycle ARVALID for the burst was raised.
+HIT         None of the above.
+==========  =====================================================================================
+
+``rec_rsp_o.record`` holds the memory data with HIT and STALE and is zero with every other status. EXOKAY is treated as OKAY.
+
+A burst is skipped as soon as the demodulator has asked for any of its bins before its read was issued. Its read is then never issued, so every bin of it is SKIPPED. Because the read latency is at least several tens of bins, the rest of such a burst would arrive too late to be useful.
+
+A record that arrives after its bin was reported LATE is discarded. It never reaches a later request.
+
+Reads
+-----
+
+Every read is one burst of one pulse. Reads are issued in ascending burst order within a pulse and pulse after pulse. Within one pulse a burst is read at most once, and a burst that is not read is one whose bins are all SKIPPED (or LATE during a drain). The read of a burst is issued only if all of these hold:
+
+- ``enable_i`` is high.
+- Fewer than 32 reads are outstanding. A read counts as outstanding from the cycle its ARVALID is raised until its last R beat is accepted.
+- Every write attempt up to and including the previous pulse's attempt for the same burst is resolved (read-after-write interlock).
+- The demodulator has not yet asked for any bin of the burst.
+
+Read-ahead crosses pulse boundaries. The reads for pulse n+1 use the window length and state base of ring entry n+1. They can be issued once the demodulator has asked for bin 0 of pulse n and the ring entry after pulse n's entry is valid and holds seq(n) + 1. An entry that still holds an older pulse is never used, so nothing is read for a pulse that is not launched. The reads for a pulse whose predecessor's bin 0 was never requested (for example the first pulse after a reset that is not a reinitialized pulse) start at its own bin 0, so its first burst is skipped.
+
+A reinitialized pulse flushes the read-ahead. At its bin 0 request, every read issued for earlier pulses that has not been consumed is abandoned and its data is discarded when it arrives. No read is issued for the reinitialized pulse, and the read-ahead moves on to the pulse after it.
+
+``rready`` is high out of reset. It is dropped for one cycle at a time, only when the record read-out needs the prefetch RAM that the beat would be written to. It is never low in two consecutive cycles.
+
+Writes
+------
+
+The gauge filter sends one new record per bin on ``rec_wr_i``, at most 64 cycles after the request for the same bin. The streamer pairs records into beats and collects each burst whole in an 8 KB write buffer of 16 bursts. A burst's buffer space is held from its first record until its last W beat is accepted.
+
+At the burst's first record the attempt is dropped when ``enable_i`` is low or when 16 bursts already hold buffer space. A dropped burst is never written, and none of its records is kept.
+
+An accepted burst is issued on AW after its last record has been collected. AWs are issued in the order of the attempts. The W beats of each burst follow in the same order, 16 beats with WLAST on the sixteenth. WVALID for a burst can rise from the cycle after its AWVALID rises, and it never waits for AWREADY, so a subordinate that takes W data before the address cannot deadlock the port. At most 32 writes are outstanding, counted from the AW handshake to the B handshake. ``bready`` is high out of reset.
+
+Failed-write map
+----------------
+
+The streamer keeps one failed-write bit per burst index (4,096 bits, cleared by reset). The index is k = b/32 within the window, not a field of the address, so the same bit serves every state base.
+
+=======================================================  ===========================================
+Event                                                    Effect on the bit of the burst
+=======================================================  ===========================================
+Attempt dropped                                          Set
+Accepted burst discarded by a drain                      Set
+B response SLVERR or DECERR                              Set
+B response OKAY or EXOKAY, no later attempt dropped      Cleared
+B response OKAY or EXOKAY, a later attempt of the same   Left set
+burst was dropped or discarded
+=======================================================  ===========================================
+
+A later attempt is one made after the write whose B arrives. When a drop and the OKAY of an older write of the same burst happen in the same cycle, the bit is set. The bit is sampled for the STALE rule when the burst's next read is issued, and the interlock guarantees that the previous pulse's attempt is resolved by then.
+
+Event strobes
+-------------
+
+Each field of ``stream_events_o`` is high for one cycle per event.
+
+========  ======================================================================================
+Field     Fires
+========  ======================================================================================
+late      With a response whose status is LATE, in the cycle of ``rec_rsp_o``
+skipped   With a response whose status is SKIPPED
+stale     With a response whose status is STALE
+rerr_bin  With a response whose status is RERR
+rerr      Once per read burst with at least one error beat, the cycle after its last R beat
+dropped   Once per dropped attempt and once per burst discarded by a drain
+berr      Once per B response of SLVERR or DECERR, the cycle after its handshake
+========  ======================================================================================
+
+Drain and idle
+--------------
+
+When ``enable_i`` goes low the streamer issues no new AR or AW from that cycle on: a new ARVALID or AWVALID rises only in the cycle after a cycle in which ``enable_i`` was high. An AR or AW whose VALID is already high stays valid until it is accepted. Every R and B is collected and the W data of every issued AW is sent. Requests of the pulse in progress keep their fixed latency, and records that have not arrived, including those of bursts that were never read, are LATE. Bursts that are in the write buffer and have not been issued are discarded, at most one per cycle and only once every older write has its B response, and every burst whose first record arrives while ``enable_i`` is low is dropped.
+
+``idle_o`` is high when ``enable_i`` is low, no AR or AW is valid or outstanding, no W beat is owed, the write buffer is empty and no response is in flight. When ``enable_i`` rises again the streamer waits for the next bin 0 request before it reads, and that pulse must be a reinitialized pulse.
+
+Reset
+-----
+
+In reset ARVALID, AWVALID, WVALID, RREADY and BREADY are low, and ``rec_rsp_o`` and ``stream_events_o`` are zero. Every register has an asynchronous reset, so this holds from the falling edge of ``rst_ni``, or in simulation from the first rising edge of ``clk_i`` if ``rst_ni`` starts low without an edge. Reset clears the failed-write map and empties both buffers. The AXI partners must be reset together with the block.
+
+Where requests meet
+-------------------
+
+=================================================  ========================================================
+Case                                               Outcome
+=================================================  ========================================================
+R beat accepted in the cycle of the bin's request  The beat counts as arrived, so the bin is not LATE
+ARVALID raised in the cycle after the request      Not SKIPPED, and LATE because its beat cannot be in yet
+Drop and OKAY of an older write of one burst       Bit set
+B error and a later OKAY of one burst              Bit follows the later response
+R beat and read-out on one prefetch RAM            RREADY low in that cycle, no effect on data
+Record write and W read on the write buffer        The record write goes first, the W read waits a cycle
+=================================================  ========================================================
+
+Throughput
+----------
+
+The prefetch buffer holds 32 bursts (1,024 records, 2,048 cycles of look-ahead). With read latency up to 1.5 us (800 cycles) and no interlock wait, the next read is issued as soon as a burst is consumed, so no bin is late. The write buffer holds 16 bursts (about 1.9 us of records), so a complete write stall of 1 us causes no drop. The target is zero streamer-invalidated bins over four consecutive full 131,072-bin pulses, with read latency drawn uniformly from 200 ns to 1.5 us and the write channel stalled on 30% of cycles.
+
+=============================================  ==========  ========================================
+Measurement                                    Target      Result
+=============================================  ==========  ========================================
+Streamer-invalidated bins, pulses 1 to 4       0           0 (``make run-streamer_throughput``)
+=============================================  ==========  ========================================
