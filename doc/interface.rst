@@ -196,7 +196,7 @@ Reset and drain
 
 ``rst_ni`` resets the whole block, and the AXI partners must be reset with it. A reset in the middle of a trace ends the stream frame without TLAST, so the host must resynchronize on the header magic.
 
-To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE is low and the capture, streamer and packer are idle. A reset is safe from then on. The first pulse after ENABLE is set again and the scheduler armed is a reinitialized pulse.
+To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE has been low and the capture, streamer and packer have been idle for 512 consecutive cycles, which is longer than the sample path (see the register map, reset and drain). A reset is safe from then on. The first pulse after ENABLE is set again and the scheduler armed is a reinitialized pulse.
 
 Where requests meet
 -------------------
@@ -211,6 +211,8 @@ Commanded time step at a launch                See the timing section: the step 
 Counter read while it increments               Returns the count before the increment
 Counter clear with an increment                Counter reads 1 afterwards
 IRQ clear with a new event of the same bit     Bit stays set
-Coefficient write and a tap load               The coefficient write waits inside the block, see the sample path section
+Coefficient write and a tap load               Refused with PSLVERR while ENABLE is set and the set belongs to the last launched or the next pulse
+CMD.STEP right behind another CMD.STEP          The second is refused with PSLVERR
+ARM while an ARM is being answered              The second is refused with PSLVERR
 Record write and read of one burst             Reads of a burst for pulse n+1 wait for pulse n's write of that burst, see the state streamer section
 =============================================  ==============================================================================

@@ -55,6 +55,8 @@ module jd_control (
 
   localparam int unsigned CoefAddrWidth = 10;
   localparam int unsigned CoefIndexWidth = 9;
+  localparam int unsigned IdleCountWidth = $clog2(IdleHoldCycles + 1);
+  localparam int unsigned ArmAnswerCycles = 16;
 
   // APB transfer state
   logic ready_q;
@@ -74,6 +76,10 @@ module jd_control (
   logic irq_q;
   logic idle_q;
   logic drain_q;
+  logic [IdleCountWidth-1:0] idle_count_q;
+  logic launched_valid_q;
+  logic launched_set_q;
+  logic arm_wait_q;
   tai_t time_latch_q;
   tai_t ref_ts_latch_q;
 
@@ -89,6 +95,8 @@ module jd_control (
   logic read_hit;
   logic write_error;
   logic arm_refuse;
+  logic step_busy;
+  logic coef_set_in_use;
   logic [4:0] cmd_bits;
   logic [NumCounters-1:0][CountWidth-1:0] count_next;
 
@@ -106,6 +114,9 @@ module jd_control (
   logic [NumIrqs-1:0] irq_status_d;
   logic [NumIrqs-1:0] irq_enable_d;
   logic idle_now;
+  logic idle_restart;
+  logic [IdleCountWidth-1:0] idle_count_d;
+  logic idle_d;
 
   // Ring side
   cfg_t shadow;
@@ -156,7 +167,7 @@ module jd_control (
         read_data[7]  = cap_status_i.tp_lock_x;
         read_data[8]  = cap_status_i.tp_lock_y;
         read_data[9]  = active_mf_set;
-        read_data[10] = step_busy_i;
+        read_data[10] = step_busy;
         read_data[11] = servo_status_i.dac_busy;
       end
       AddrIrqStatus: read_data = 32'(irq_status_q);
@@ -198,7 +209,16 @@ module jd_control (
   end
 
   // Refuse an ARM that cannot start
-  assign arm_refuse = cmd_bits[CmdArm] && (!rw_q[RwCtrl][0] || sched_status_i.armed || arm_busy);
+  assign arm_refuse = cmd_bits[CmdArm]
+      && (!rw_q[RwCtrl][0] || sched_status_i.armed || arm_busy || arm_wait_q);
+
+  // Count a step issued in the previous cycle as busy, because the time base raises its busy flag
+  // only one cycle after the request.
+  assign step_busy = step_busy_i || step_q;
+
+  // Protect the sets of the last launched pulse and of the next pulse while enabled
+  assign coef_set_in_use = rw_q[RwCtrl][0] && (coef_addr_q[CoefIndexWidth] == active_mf_set
+      || (launched_valid_q && coef_addr_q[CoefIndexWidth] == launched_set_q));
 
   // Find writes that must be refused
   always_comb begin
@@ -208,10 +228,8 @@ module jd_control (
       AddrTimeSecLo, AddrTimeSecHi, AddrTimeNs, AddrTimeFrac, AddrRefTsSecLo, AddrRefTsSecHi,
       AddrRefTsNs, AddrRefTsFrac, AddrPhaseErr, AddrDacAvg, AddrTpErrX, AddrTpErrY:
       write_error = 1'b1;
-      AddrCmd: write_error = arm_refuse || (cmd_bits[CmdStep] && step_busy_i);
-      AddrCoefData:
-      write_error = apply_pending || (coef_addr_q[CoefIndexWidth] == active_mf_set
-          && rw_q[RwCtrl][0]);
+      AddrCmd: write_error = arm_refuse || (cmd_bits[CmdStep] && step_busy);
+      AddrCoefData: write_error = apply_pending || coef_set_in_use;
       default: begin
         if (paddr_i >= AddrShadowFirst && paddr_i <= AddrShadowLast) begin
           write_error = apply_pending;
@@ -300,6 +318,29 @@ module jd_control (
         coef_wr_q.data <= signed'(pwdata_i[CoefWidth-1:0]);
         coef_addr_q[CoefIndexWidth-1:0] <= coef_addr_q[CoefIndexWidth-1:0] + 1'b1;
       end
+    end
+  end
+
+  // Take the launched pulse's set from the newest ring entry, which the launch always names
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launched_valid_q <= 1'b0;
+      launched_set_q   <= 1'b0;
+    end else if (launch_i.valid) begin
+      launched_valid_q <= 1'b1;
+      launched_set_q   <= active_mf_set;
+    end
+  end
+
+  // Wait for the scheduler's answer to an arm. It ignores a second arm in that time, and the ring
+  // entry it took must not be rewritten.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_wait_q <= 1'b0;
+    end else if (cancel || sched_status_i.armed || sched_events_i.arm_refused) begin
+      arm_wait_q <= 1'b0;
+    end else if (sched_arm) begin
+      arm_wait_q <= 1'b1;
     end
   end
 
@@ -436,7 +477,7 @@ module jd_control (
     irq_event[IrqLockGained] = servo_events_i.lock_gained;
     irq_event[IrqLockLost] = servo_events_i.lock_lost;
     irq_event[IrqTpErr] = cap_events_i.tp_err;
-    irq_event[IrqIdle] = idle_now && !idle_q && drain_q;
+    irq_event[IrqIdle] = idle_d && !idle_q && drain_q;
     irq_event[IrqTsNew] = servo_events_i.ts_new;
   end
 
@@ -447,13 +488,37 @@ module jd_control (
       ? write_bits[NumIrqs-1:0] | (rw_q[RwIrqEnable][NumIrqs-1:0] & ~byte_mask[NumIrqs-1:0])
       : rw_q[RwIrqEnable][NumIrqs-1:0];
 
+  // Restart the idle count while bins of a launched pulse can still be in flight. Outside a
+  // drain nothing has been launched, so a unit that is briefly busy after reset does not restart it.
+  assign idle_restart = !idle_now && (rw_q[RwCtrl][0] || drain_q);
+
+  always_comb begin
+    idle_count_d = idle_count_q;
+    if (idle_restart) begin
+      idle_count_d = '0;
+    end else if (idle_now && idle_count_q != IdleCountWidth'(IdleHoldCycles)) begin
+      idle_count_d = idle_count_q + 1'b1;
+    end
+  end
+
+  assign idle_d = idle_now && idle_count_d == IdleCountWidth'(IdleHoldCycles);
+
+  // Start from a full count, because reset empties the sample path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_count_q <= IdleCountWidth'(IdleHoldCycles);
+    end else begin
+      idle_count_q <= idle_count_d;
+    end
+  end
+
   // Report IDLE only at the end of a drain, not when the units leave reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_q <= 1'b0;
     end else if (rw_q[RwCtrl][0]) begin
       drain_q <= 1'b1;
-    end else if (idle_now) begin
+    end else if (idle_d) begin
       drain_q <= 1'b0;
     end
   end
@@ -466,7 +531,7 @@ module jd_control (
     end else begin
       irq_status_q <= irq_status_d;
       irq_q <= |(irq_status_d & irq_enable_d);
-      idle_q <= idle_now;
+      idle_q <= idle_d;
     end
   end
 
@@ -533,6 +598,9 @@ module jd_control (
   `JD_CTRL_ASSERT(a_arm_only_enabled, sched_cmd_o.arm |-> enable_o)
   `JD_CTRL_ASSERT(a_irq_level, irq_o == |(irq_status_q & rw_q[RwIrqEnable][NumIrqs-1:0]))
   `JD_CTRL_ASSERT(a_shadow_frozen, apply_pending |-> !shadow_write)
+  `JD_CTRL_ASSERT(a_arm_answered, arm_wait_q |-> ##[0:ArmAnswerCycles] !arm_wait_q)
+  `JD_CTRL_ASSERT(a_idle_held, !idle_q ##1 idle_q |-> idle_count_q == IdleCountWidth'(IdleHoldCycles))
+  `JD_CTRL_ASSERT(a_idle_disabled, idle_q |-> !$past(enable_o))
 
   `undef JD_CTRL_ASSERT
 

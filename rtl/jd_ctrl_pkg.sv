@@ -133,6 +133,11 @@ package jd_ctrl_pkg;
   // Check pipeline depth, from a settled shadow set to a registered verdict
   localparam int unsigned CheckLatency = 3;
 
+  // Cycles the units must stay idle before STATUS.IDLE is set. The capture, streamer and packer
+  // can all report idle while bins are still in the downconverter, demodulator and gauge filter
+  // (about 150 cycles), so the hold must be longer than that whole path.
+  localparam int unsigned IdleHoldCycles = 512;
+
   // Check reason bits
   typedef struct packed {
     logic range;

@@ -39,6 +39,9 @@
 #define JD_STATUS_STEP_BUSY (1u << 10)
 #define JD_STATUS_DAC_BUSY (1u << 11)
 
+/* Cycles the units stay idle after ENABLE is cleared before STATUS.IDLE is set */
+#define JD_IDLE_HOLD_CYCLES 512u
+
 #define JD_APPLY_STATUS_APPLY_OK (1u << 0)
 #define JD_APPLY_STATUS_APPLY_REJECTED (1u << 1)
 #define JD_APPLY_STATUS_APPLY_REASON_SHIFT 4u

@@ -31,7 +31,7 @@ Read values follow these rules.
 * A read of TIME_SEC_LO returns the seconds of the setup cycle and latches TIME_SEC_HI, TIME_NS and TIME_FRAC from the same cycle. REF_TS_SEC_LO latches the REF_TS registers in the same way.
 * STATUS, IRQ_STATUS and the unit status inputs are sampled in the setup cycle.
 
-A CMD write is refused as a whole when any of its command bits is refused (ARM while disabled or armed, STEP while STEP_BUSY is 1). Command and W1C bits act only in byte lanes whose ``pstrb_i`` bit is set. A counter is cleared by any write, whatever the strobes. A coefficient written through COEF_DATA is taken from ``pwdata_i[15:0]`` whatever the strobes.
+A CMD write is refused as a whole when any of its command bits is refused (ARM while disabled, armed or arming, STEP while STEP_BUSY is 1). The time base raises its busy flag one cycle after it takes a step, so STATUS.STEP_BUSY is the OR of that flag and the unit's own step pulse. Without the pulse term, a second CMD.STEP right behind the first would see STEP_BUSY at 0 in its setup cycle, be answered without PSLVERR and then be ignored by the time base. Command and W1C bits act only in byte lanes whose ``pstrb_i`` bit is set. A counter is cleared by any write, whatever the strobes. A coefficient written through COEF_DATA is taken from ``pwdata_i[15:0]`` whatever the strobes.
 
 Check pipeline
 --------------
@@ -69,7 +69,7 @@ The earliest launch that captures an APPLY is therefore L = A + 1. A CMD.APPLY w
 Arming
 ------
 
-CMD.ARM is checked in its setup cycle against ENABLE, STATUS.ARMED and an ARM still in progress. A refusal there answers PSLVERR and sets IRQ ARM_REFUSED with reason 0. An accepted ARM goes through these cycles.
+CMD.ARM is checked in its setup cycle against ENABLE, STATUS.ARMED and an ARM still in progress. An ARM is in progress from its access cycle until the scheduler answers, which it does ten cycles after ``sched_cmd_o.arm`` by raising ``sched_status_i.armed`` or pulsing ``sched_events_i.arm_refused``. The scheduler ignores a second arm command in that time, so accepting one would rewrite the ring entry that it has already taken, with a new sequence number and possibly another set. A refusal there answers PSLVERR and sets IRQ ARM_REFUSED with reason 0. An accepted ARM goes through these cycles.
 
 =========  ====================================================================================================
 Cycle      Action
@@ -100,7 +100,9 @@ cfg         Shadow set when applied or armed, otherwise a copy of the newest ent
 Enable, drain and idle
 ----------------------
 
-``enable_o`` is CTRL.ENABLE. A write that clears ENABLE, and CMD.DISARM, send ``sched_cmd_o.disarm`` for one cycle in the next cycle. STATUS.IDLE is a register of ENABLE low and the idle outputs of the capture, the streamer and the packer. IRQ IDLE is set when STATUS.IDLE rises after ENABLE has been set at least once since the last time the block was idle, so it reports the end of a drain and not the units leaving reset.
+``enable_o`` is CTRL.ENABLE. A write that clears ENABLE, and CMD.DISARM, send ``sched_cmd_o.disarm`` for one cycle in the next cycle.
+
+The idle condition is ENABLE low and the idle outputs of the capture, the streamer and the packer all high. The capture and the streamer can both be idle while the last bins are still in the downconverter, the demodulator and the gauge filter, and the packer opens its trace only when bin 0 reaches it. A 10-bit counter therefore counts consecutive cycles of the idle condition up to ``IdleHoldCycles`` (512, in jd_ctrl_pkg), and STATUS.IDLE is set in the cycle after it gets there. A drain flag is set while ENABLE is high and cleared when STATUS.IDLE rises. The counter restarts in every cycle in which the idle condition fails while ENABLE is high or the drain flag is set. It resets to its full value and is not restarted outside a drain, because nothing can be in flight then, so STATUS.IDLE reads 1 after reset without the hold. IRQ IDLE is set when STATUS.IDLE rises with the drain flag set, so it reports the end of a drain and not the units leaving reset.
 
 Counters and interrupts
 -----------------------
@@ -110,23 +112,25 @@ Each counter adds one per cycle in which its event strobe is high and stops at 0
 Coefficients
 ------------
 
-A COEF_DATA write sends one ``coef_wr_o`` beat in the next cycle, carrying the set, phase and tap of COEF_ADDR, and then increments COEF_ADDR[8:0], which wraps within the set. STATUS.ACTIVE_MF_SET is the MF_SET of the newest ring entry. A write into that set while ENABLE is 1, or into any set while APPLY is pending, is refused and leaves COEF_ADDR unchanged.
+A COEF_DATA write sends one ``coef_wr_o`` beat in the next cycle, carrying the set, phase and tap of COEF_ADDR, and then increments COEF_ADDR[8:0], which wraps within the set. STATUS.ACTIVE_MF_SET is the MF_SET of the newest ring entry, which is the next pulse's set. At every launch the unit also latches the MF_SET of the launched entry, which the launch always names. While ENABLE is 1, a write into either of these two sets is refused, and so is a write into any set while APPLY is pending. A refused write leaves COEF_ADDR unchanged.
+
+A pulse whose window opens in cycle c_0 loads its taps from c_0 + 48 to c_0 + 60. Its window is at least 64 cycles long and ends no later than the next launch, so the load is over when the next launch frees its set. The latch changes at the end of the launch cycle and the ring two cycles later. In between, the newest entry is still the launched pulse's, and the entry for the pulse after it is either a copy of it or the shadow set of a pending APPLY, which refuses every write. A write decided in any cycle around a launch is therefore checked against every set that a pulse can still load.
 
 Assertions
 ----------
 
-The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, every ring entry that is not a copy passed its checks, ``sched_cmd_o.arm`` is only sent while enabled, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
+The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, every ring entry that is not a copy passed its checks, ``sched_cmd_o.arm`` is only sent while enabled, the scheduler answers an arm within 16 cycles, STATUS.IDLE rises only with a full idle count and only after a cycle with ENABLE low, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
 
 Verification
 ------------
 
-Two runs cover the unit. ``regs_top`` drives only the ports of jd_top. It reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, and a read in the first cycle after reset. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM and by 127 launches, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It also checks every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a train of 100,000 events, saturation, the command pulses, the coefficient port, the time latch and the drain.
+Two runs cover the unit. ``regs_top`` drives only the ports of jd_top. It reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, and a read in the first cycle after reset. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM and by 127 launches, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It also checks every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a train of 100,000 events, saturation, the command pulses, the coefficient port and the time latch. Its scheduler model answers an arm ten cycles after the command and ignores an arm in that time, and its time base model stays busy for 63 cycles after a step, as the timing section of the interface specification gives for the real units. With these it checks a second ARM while the scheduler arms, two CMD.STEP writes back to back, and STEP_BUSY present only in the setup cycle or only in the access cycle. It measures the cycles from the last busy cycle of each unit, and from an ENABLE clear, to the rise of ``irq_o`` for IRQ IDLE, including a restart by the packer within the hold and one by the capture in the last cycle of the hold. It checks coefficient writes into the sets of the launched and the next pulse across an MF_SET change, with the write's setup cycle in the launch cycle and in the cycle after it, after an ARM, and with ENABLE clear. ``regs_top`` checks through the top level that STATUS.IDLE is still 0 twenty cycles before the end of the hold and 1 after it.
 
 ==========  =========================  ==================================================
 Run         Command                    Result
 ==========  =========================  ==================================================
-regs_top    ``make run-regs_top``      PASS, 4,081 checks, two wait states on the first access after reset
-regs_unit   ``make run-regs_unit``     PASS, 6,458 checks, 23 random sets accepted and 97 rejected
+regs_top    ``make run-regs_top``      PASS, 4,085 checks, two wait states on the first access after reset
+regs_unit   ``make run-regs_unit``     PASS, 7,116 checks, 24 random sets accepted and 96 rejected
 ==========  =========================  ==================================================
 
 Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench, because a train of 2^32 events does not fit in a test run. The top-level run cannot raise events through the ports while the other units are idle, so it checks counters only for their reset value and clearing.
@@ -136,6 +140,7 @@ Known issues
 
 * Because of the reset synchronizer, the first access after ``rst_ni`` rises sees two wait states, and the register map states zero wait states without that exception.
 * An ARM refused for ENABLE, STATUS.ARMED or the scheduler's T0 range reports reason 0, because the register map defines reason bits for the four checks only.
-* When MF_SET changes at launch n, the previous set becomes writable at once, although pulse n loads its taps from it only when its window opens. A coefficient write in that interval can reach pulse n.
+* With ENABLE 0 every coefficient set is writable, as the register map requires, so a write issued before STATUS.IDLE can still reach the tap load of the last launched pulse. The register map tells software to wait for IDLE.
+* The idle hold of 512 cycles rests on the sample path from the capture to the packer being shorter than that. No test measures that latency against the hold yet.
 * STEP_BUSY is sampled in the setup cycle, so a step started by the servo in the access cycle of CMD.STEP is not seen. The servo loop is not part of this release.
 * STATUS.IDLE reads 0 for the few cycles after reset in which a unit still reports busy.

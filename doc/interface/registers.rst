@@ -23,11 +23,11 @@ PSLVERR is asserted, and a write has no effect, in these cases:
 * the address is not in the map, or ``paddr_i[1:0]`` is not zero,
 * a write to an RO register,
 * a write to a shadow configuration register (0x040 to 0x07C) while APPLY is pending,
-* a write to COEF_DATA while APPLY is pending, or while ENABLE is 1 and COEF_ADDR's set is the active set,
+* a write to COEF_DATA while APPLY is pending, or while ENABLE is 1 and COEF_ADDR's set is the set of the most recently launched pulse or of the next pulse (see `ADC capture and matched filter`_),
 * CMD.STEP while STATUS.STEP_BUSY is 1,
-* CMD.ARM while the scheduler is armed or ENABLE is 0 (the refusal is also reported through IRQ ARM_REFUSED).
+* CMD.ARM while ENABLE is 0, the scheduler is armed or an earlier ARM is still in progress (the refusal is also reported through IRQ ARM_REFUSED).
 
-A CMD write of which one bit is refused is refused as a whole.
+A CMD write of which one bit is refused is refused as a whole. Every refusal is decided in the setup cycle of the transfer, from the registers and the status as they stand in that cycle, and a condition that arises only in the access cycle does not refuse the write.
 
 Reads of unused bits return 0. Fields wider than their register are given with their bit range. All reset values apply at the release of ``rst_ni``.
 
@@ -49,9 +49,9 @@ Address  Name            Type    Reset        Fields
 0x024    PULSE_INDEX_HI  RO      0x0          Bits 47:32
 =======  ==============  ======  ===========  ==============================================================
 
-STATUS.IDLE reads 1 after reset. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set.
+STATUS.IDLE reads 1 after reset and is described under `Reset and drain`_. STATUS.STEP_BUSY is 1 from the cycle after the access cycle of an accepted CMD.STEP until the time base has finished the step, and while the time base resynchronizes after reset or after a change of REF_INTERVAL, SER_LATENCY or ADDEND. Because it is already 1 in that first cycle, a CMD.STEP that follows another one back to back is refused. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set.
 
-The reason fields of APPLY_STATUS hold one bit per failed check: bit 0 period, bit 1 window, bit 2 trace selection, bit 3 field range (listed under `APPLY and arming`_). The ARM reason uses the same bits. An ARM refused because ENABLE is 0, because the scheduler is armed or because the scheduler finds T0 out of its range reports the reason 0.
+The reason fields of APPLY_STATUS hold one bit per failed check: bit 0 period, bit 1 window, bit 2 trace selection, bit 3 field range (listed under `APPLY and arming`_). The ARM reason uses the same bits. An ARM refused because ENABLE is 0, because the scheduler is armed, because an earlier ARM is still in progress or because the scheduler finds T0 out of its range reports the reason 0.
 
 ============  =================  ==================================================================
 IRQ bit       Name               Set by
@@ -183,6 +183,10 @@ Address  Name            Type    Reset        Fields
 
 The coefficient memory has no reset value, so every phase of a set must be written before the set is used. The memory stores four taps per word, and the write of tap 4k + 3 stores taps 4k to 4k + 3 together, so always write the 32 taps of a phase in ascending order from tap 0. COEF_DATA reads 0.
 
+While ENABLE is 1, a COEF_DATA write is refused when its set is used by the next pulse (STATUS.ACTIVE_MF_SET) or by the most recently launched pulse, because that pulse loads its taps only when its window opens. A refused write leaves COEF_ADDR unchanged. When an APPLY changes MF_SET at launch n, the old set therefore stays refused until launch n + 1. A write whose setup cycle is the cycle of launch n + 1 is still refused, and one whose setup cycle follows it is taken. The most recently launched pulse can belong to an earlier run, so after an ARM its set stays refused until the first launch of the new run.
+
+With ENABLE 0 every set is writable. The last launched pulse can still be waiting for its window, so wait for STATUS.IDLE before you rewrite its set.
+
 Counters
 --------
 
@@ -225,4 +229,13 @@ The checks are:
 
 A set that passes is applied, APPLY_STATUS reports it and IRQ APPLIED is set. A set that fails leaves the configuration in force, APPLY_STATUS gives the failed checks and IRQ REJECTED is set. Either way APPLY_PENDING clears.
 
-CMD.ARM runs the same checks on the shadow set. When they pass, the set is captured as the first pulse's configuration, the scheduler is armed with T0 and any pending APPLY is consumed (IRQ APPLIED). When they fail, or ENABLE is 0, or the scheduler is already armed, or the scheduler finds T0 outside its range, the arm is refused, APPLY_STATUS gives the reason and IRQ ARM_REFUSED is set. The first pulse after arming is always a reinitialized pulse. CMD.DISARM and clearing ENABLE disarm the scheduler at once.
+CMD.ARM runs the same checks on the shadow set. When they pass, the set is captured as the first pulse's configuration, the scheduler is armed with T0 and any pending APPLY is consumed (IRQ APPLIED). When they fail, or ENABLE is 0, or the scheduler is already armed, or an earlier ARM is still in progress, or the scheduler finds T0 outside its range, the arm is refused, APPLY_STATUS gives the reason and IRQ ARM_REFUSED is set. An ARM is in progress from its access cycle until STATUS.ARMED is set or IRQ ARM_REFUSED is raised for it, at most 14 cycles after its access cycle. The first pulse after arming is always a reinitialized pulse. CMD.DISARM and clearing ENABLE disarm the scheduler at once.
+
+Reset and drain
+---------------
+
+STATUS.IDLE is 1 when ENABLE is 0 and the capture, the state streamer and the trace packer have been idle for 512 consecutive cycles. The hold is longer than the sample path from the capture to the packer, so the bins that are still in the downconverter, the demodulator and the gauge filter when the capture goes idle reach the packer within it. A unit that turns busy again in the hold restarts it. With every unit already idle, a CTRL write that clears ENABLE in access cycle A makes STATUS.IDLE read 1 for every read whose setup cycle is A + 513 or later.
+
+IRQ IDLE is set in the cycle in which STATUS.IDLE rises after ENABLE has been 1, so it marks the end of a drain. A reset of the block alone is safe once STATUS.IDLE is 1.
+
+Reset empties the sample path, so STATUS.IDLE needs no hold after reset. Until ENABLE is set for the first time after reset or after a completed drain, no pulse can be in flight, and STATUS.IDLE follows the idle state of the three units without the hold.

@@ -167,6 +167,11 @@ task automatic top_interrupts();
   check_eq("STATUS.ENABLE", data & (jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_IDLE")),
            jd_const("JD_STATUS_ENABLE"));
   wr("CTRL", 0);
+  wait_cycles(jd_const("JD_IDLE_HOLD_CYCLES") - 20);
+  rd("STATUS", data);
+  check_eq("STATUS.IDLE within the hold", data & jd_const("JD_STATUS_IDLE"), 0);
+  rd("IRQ_STATUS", data);
+  check_eq("no IDLE within the hold", data & idle, 0);
   wait_cycles(20);
   rd("STATUS", data);
   check_eq("STATUS.IDLE after disable", data & jd_const("JD_STATUS_IDLE"),

@@ -19,8 +19,10 @@ typedef struct {
   int unsigned gate_bins;
 } tb_cfg_t;
 
-// Scheduler model: arms on the command, disarms on the command
+// Scheduler model: answers an arm ten cycles after the command, ignores an arm while arming,
+// and a disarm cancels an arm in progress
 bit refuse_next_arm = 1'b0;
+int arm_countdown = 0;
 int arm_pulses = 0;
 int disarm_pulses = 0;
 int step_pulses = 0;
@@ -34,18 +36,27 @@ always @(posedge clk) begin
   sched_events.arm_refused <= 1'b0;
   if (!rst_n) begin
     sched_status.armed <= 1'b0;
-  end else if (sched_cmd.arm) begin
-    arm_pulses++;
-    if (refuse_next_arm) begin
-      sched_events.arm_refused <= 1'b1;
-      refuse_next_arm = 1'b0;
-    end else begin
-      sched_status.armed <= 1'b1;
+    arm_countdown <= 0;
+  end else begin
+    if (sched_cmd.arm) arm_pulses++;
+    if (sched_cmd.arm && arm_countdown == 0 && !sched_status.armed) begin
+      arm_countdown <= 9;
+    end else if (arm_countdown == 1) begin
+      arm_countdown <= 0;
+      if (refuse_next_arm) begin
+        sched_events.arm_refused <= 1'b1;
+        refuse_next_arm = 1'b0;
+      end else begin
+        sched_status.armed <= 1'b1;
+      end
+    end else if (arm_countdown != 0) begin
+      arm_countdown <= arm_countdown - 1;
     end
   end
   if (rst_n && sched_cmd.disarm) begin
     disarm_pulses++;
     sched_status.armed <= 1'b0;
+    arm_countdown <= 0;
   end
   if (rst_n && sw_step.valid) begin
     step_pulses++;
@@ -56,6 +67,19 @@ always @(posedge clk) begin
   if (rst_n && coef_wr.valid) begin
     coef_pulses++;
     last_coef = coef_wr;
+  end
+end
+
+// Time base model: a step taken in cycle r keeps it busy from r + 1 to r + 63
+assign step_busy = step_busy_forced || step_busy_left != 0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    step_busy_left <= 0;
+  end else if (sw_step.valid && !step_busy) begin
+    step_busy_left <= 63;
+  end else if (step_busy_left != 0) begin
+    step_busy_left <= step_busy_left - 1;
   end
 end
 
@@ -258,7 +282,7 @@ task automatic arm_and_check(string what, tb_cfg_t c);
   int previous = arm_pulses;
   logic [31:0] data;
   wr("CMD", jd_const("JD_CMD_ARM"));
-  wait_cycles(6);
+  wait_cycles(14);
   check_eq($sformatf("%s: arm pulses", what), arm_pulses, previous + 1);
   check_entry(what, ring_cur_idx, c, 1'b1, 1'b1, seq_expected);
   seq_expected++;
@@ -414,7 +438,7 @@ task automatic unit_arm();
   write_cfg(c);
   refuse_next_arm = 1'b1;
   wr("CMD", jd_const("JD_CMD_ARM"));
-  wait_cycles(6);
+  wait_cycles(14);
   rd("APPLY_STATUS", data);
   check_eq("scheduler refusal", data & 32'h300, jd_const("JD_APPLY_STATUS_ARM_REFUSED"));
   seq_expected++;
@@ -426,6 +450,26 @@ task automatic unit_arm();
   wr("CMD", jd_const("JD_CMD_DISARM"));
   wait_cycles(2);
   check_eq("disarm on CMD.DISARM", disarm_pulses, previous + 1);
+
+  // A second ARM while the scheduler is still arming is refused and leaves pulse 0's entry alone
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  previous = arm_pulses;
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wr("GAUGE", 20);
+  apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), err);
+  check_true("ARM while the scheduler arms gave no PSLVERR", err);
+  check_true("scheduler model still arming at the second ARM", sched_status.armed === 1'b0);
+  wait_cycles(14);
+  check_eq("one arm pulse for two ARM commands", arm_pulses, previous + 1);
+  check_entry("entry after a refused second ARM", ring_cur_idx, c, 1'b1, 1'b1, seq_expected);
+  seq_expected++;
+  rd("IRQ_STATUS", data);
+  check_eq("ARM_REFUSED for the second ARM", data, jd_const("JD_IRQ_ARM_REFUSED"));
+  rd("STATUS", data);
+  check_eq("armed by the first ARM", data & jd_const("JD_STATUS_ARMED"), jd_const("JD_STATUS_ARMED"));
+  wr("GAUGE", c.gauge);
+  wr("CMD", jd_const("JD_CMD_DISARM"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
 endtask
 
 // One event source: its counter, if any, and its interrupt bit, if any
@@ -513,7 +557,7 @@ task automatic unit_counters();
   $display("tb_regs: every event source, counters and interrupts");
   irq_all = jd_const("JD_IRQ_ALL");
   wr("CTRL", 0);
-  wait_cycles(4);
+  wait_idle("before the counter checks");
 
   for (int s = 0; s < 24; s++) begin
     clear_counters();
@@ -607,12 +651,13 @@ task automatic unit_commands();
   check_true("step seconds sign", last_step.sec < 0);
   check_eq("step ns", 32'(unsigned'(last_step.ns)), 32'h7FFF_FF00);
   check_eq("step frac", last_step.frac, 32'h1234_5678);
-  step_busy = 1'b1;
+  wait_cycles(64);
+  step_busy_forced = 1'b1;
   apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_STEP"), err);
   check_true("STEP while busy gave no PSLVERR", err);
   wait_cycles(2);
   check_eq("no step while busy", step_pulses, previous + 1);
-  step_busy = 1'b0;
+  step_busy_forced = 1'b0;
 
   // Test-pattern clear and DAC writes
   previous = tp_clear_pulses;
@@ -653,7 +698,35 @@ task automatic unit_commands();
   rd("TIME_NS", data);
   check_eq("latched ns matches the seconds", data, (sec * 5) & 32'h3FFF_FFFF);
 
-  // IDLE rises at the end of a drain, and only then
+endtask
+
+// Poll STATUS.IDLE, failing after a bound well past the hold
+task automatic wait_idle(string what);
+  logic [31:0] data;
+  for (int n = 0; n < 1000; n++) begin
+    rd("STATUS", data);
+    if ((data & jd_const("JD_STATUS_IDLE")) != 0) return;
+  end
+  fail($sformatf("STATUS.IDLE never set %s", what));
+endtask
+
+// Count falling edges until irq_o rises, up to four holds
+task automatic cycles_to_irq(output int n);
+  n = 0;
+  while (dut_irq !== 1'b1 && n < 4 * jd_const("JD_IDLE_HOLD_CYCLES")) begin
+    @(negedge clk);
+    n++;
+  end
+endtask
+
+// IDLE only after the units have been idle for the whole hold
+task automatic unit_idle();
+  logic [31:0] data;
+  int hold = jd_const("JD_IDLE_HOLD_CYCLES");
+  int waited;
+  $display("tb_regs: IDLE after %0d idle cycles, drain and restarts", hold);
+
+  // A unit busy without a drain raises no IDLE
   wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
   stream_idle = 1'b0;
   wait_cycles(3);
@@ -661,6 +734,11 @@ task automatic unit_commands();
   wait_cycles(3);
   rd("IRQ_STATUS", data);
   check_eq("no IDLE without a drain", data, 0);
+  rd("STATUS", data);
+  check_eq("idle again without a drain", data & jd_const("JD_STATUS_IDLE"),
+           jd_const("JD_STATUS_IDLE"));
+
+  // Streamer drains, then the hold runs from its last busy cycle
   wr("CTRL", jd_const("JD_CTRL_ENABLE"));
   stream_idle = 1'b0;
   wr("CTRL", 0);
@@ -669,20 +747,213 @@ task automatic unit_commands();
   check_eq("not idle while the streamer drains", data & jd_const("JD_STATUS_IDLE"), 0);
   rd("IRQ_STATUS", data);
   check_eq("no IDLE during the drain", data, 0);
+  wr("IRQ_ENABLE", jd_const("JD_IRQ_IDLE"));
   stream_idle = 1'b1;
-  wait_cycles(3);
+  cycles_to_irq(waited);
+  check_eq("cycles from the streamer's idle to IDLE", waited, hold);
   rd("STATUS", data);
   check_eq("idle after the drain", data & jd_const("JD_STATUS_IDLE"), jd_const("JD_STATUS_IDLE"));
   rd("IRQ_STATUS", data);
   check_eq("IDLE raised at the end of the drain", data, jd_const("JD_IRQ_IDLE"));
   wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+
+  // ENABLE cleared with every unit idle
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  wr("CTRL", 0);
+  cycles_to_irq(waited);
+  check_eq("cycles from ENABLE clear to IDLE", waited, hold);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+
+  // A packer trace opening in the hold restarts it
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  wr("CTRL", 0);
+  wait_cycles(300);
+  rd("STATUS", data);
+  check_eq("not idle within the hold", data & jd_const("JD_STATUS_IDLE"), 0);
+  packer_idle = 1'b0;
+  wait_cycles(1);
+  packer_idle = 1'b1;
+  cycles_to_irq(waited);
+  check_eq("cycles from the packer's idle to IDLE", waited, hold);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+
+  // A capture busy in the last cycle of the hold restarts it
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  wr("CTRL", 0);
+  wait_cycles(hold - 1);
+  check_true("irq_o low before the hold ends", dut_irq === 1'b0);
+  cap_idle = 1'b0;
+  wait_cycles(1);
+  cap_idle = 1'b1;
+  cycles_to_irq(waited);
+  check_eq("cycles from the capture's idle to IDLE", waited, hold);
+  rd("IRQ_STATUS", data);
+  check_eq("one IDLE after the restarts", data, jd_const("JD_IRQ_IDLE"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  wr("IRQ_ENABLE", 0);
+endtask
+
+// Two STEP commands back to back, and busy in only one cycle of the transfer
+task automatic unit_step_busy();
+  logic [31:0] data;
+  bit err, second_err;
+  int previous;
+  $display("tb_regs: STEP refusals decided in the setup cycle");
+  wait_cycles(64);
+  check_true("time base model idle", step_busy === 1'b0);
+
+  // The second command arrives before the time base reports busy
+  previous = step_pulses;
+  apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_STEP"), err, 4'hF, 1'b1);
+  apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_STEP"), second_err);
+  check_true("first of two back-to-back steps refused", !err);
+  check_true("second of two back-to-back steps accepted", second_err);
+  wait_cycles(2);
+  check_eq("one step from two back-to-back commands", step_pulses, previous + 1);
+  rd("STATUS", data);
+  check_eq("STEP_BUSY during the step", data & jd_const("JD_STATUS_STEP_BUSY"),
+           jd_const("JD_STATUS_STEP_BUSY"));
+  wait_cycles(64);
+  rd("STATUS", data);
+  check_eq("STEP_BUSY after the step", data & jd_const("JD_STATUS_STEP_BUSY"), 0);
+
+  // Busy in the setup cycle only: refused
+  previous = step_pulses;
+  step_busy_forced = 1'b1;
+  fork
+    apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_STEP"), err);
+    begin
+      @access_ev;
+      step_busy_forced = 1'b0;
+    end
+  join
+  check_true("STEP accepted although busy in its setup cycle", err);
+  wait_cycles(2);
+  check_eq("no step for busy in the setup cycle", step_pulses, previous);
+
+  // Busy from the access cycle on: accepted and sent, and the time base ignores it
+  fork
+    apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_STEP"), err);
+    begin
+      @access_ev;
+      step_busy_forced = 1'b1;
+    end
+  join
+  check_true("STEP refused for busy seen only in the access cycle", !err);
+  wait_cycles(2);
+  check_eq("step sent for busy from the access cycle", step_pulses, previous + 1);
+  check_true("time base model ignored it", step_busy_left == 0);
+  step_busy_forced = 1'b0;
+endtask
+
+// One coefficient write into a set, refused or taken
+task automatic coef_write_expect(string what, int set, bit refused);
+  logic [31:0] base = (set != 0 ? jd_const("JD_COEF_ADDR_SET") : 0) | 32'h0A5;
+  int previous = coef_pulses;
+  bit err;
+  wr("COEF_ADDR", base);
+  apb_write(12'(jd_reg("COEF_DATA")), $urandom() & 32'hFFFF, err);
+  wait_cycles(1);
+  check_eq($sformatf("%s: PSLVERR", what), 32'(err), 32'(refused));
+  check_eq($sformatf("%s: coefficient pulses", what), coef_pulses, previous + (refused ? 0 : 1));
+  if (!refused) check_eq($sformatf("%s: set written", what), 32'(last_coef.set), set);
+  expect_reg("COEF_ADDR", base + (refused ? 0 : 1));
+endtask
+
+task automatic expect_active_set(string what, int set);
+  logic [31:0] data;
+  rd("STATUS", data);
+  check_eq(what, data & jd_const("JD_STATUS_ACTIVE_MF_SET"),
+           set != 0 ? jd_const("JD_STATUS_ACTIVE_MF_SET") : 0);
+endtask
+
+// Coefficient writes against the sets of the launched pulse and the next pulse
+task automatic unit_coef_sets();
+  tb_cfg_t c, next;
+  bit err;
+  int previous;
+  $display("tb_regs: coefficient writes against the launched and next pulses' sets");
+
+  c = base_cfg();
+  c.dc_cfg = 32'h30;
+  write_cfg(c);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  arm_and_check("arm on set 0", c);
+  coef_write_expect("set 1 of the previous run's last pulse", 1, 1'b1);
+  launch_and_check("launch on set 0", 1'b0, c);
+  expect_active_set("active set 0", 0);
+  coef_write_expect("set 0 in use", 0, 1'b1);
+  coef_write_expect("set 1 free", 1, 1'b0);
+
+  // Every set is refused while APPLY is pending
+  next = c;
+  next.dc_cfg = 32'h31;
+  write_cfg(next);
+  wr("CMD", jd_const("JD_CMD_APPLY"));
+  coef_write_expect("set 1 with APPLY pending", 1, 1'b1);
+
+  // Launch n captures set 1 for pulse n + 1, and pulse n still loads set 0
+  launch_and_check("switch to set 1", 1'b1, next);
+  expect_active_set("active set 1", 1);
+  coef_write_expect("set 0 of the launched pulse", 0, 1'b1);
+  coef_write_expect("set 1 of the next pulse", 1, 1'b1);
+
+  // Launch n + 1 in the setup cycle of a set 0 write: still refused
+  wr("COEF_ADDR", 32'h0A5);
+  previous = coef_pulses;
+  fork
+    apb_write(12'(jd_reg("COEF_DATA")), 32'h1357, err);
+    begin
+      @setup_ev;
+      launch_now();
+    end
+  join
+  seq_expected++;
+  wait_cycles(2);
+  check_true("set 0 write in the launch cycle gave no PSLVERR", err);
+  check_eq("set 0 write in the launch cycle: coefficient pulses", coef_pulses, previous);
+  check_entry("copy at launch n + 1", ring_cur_idx, next, 1'b0, 1'b0, seq_expected - 1);
+  coef_write_expect("set 0 after the launch on set 1", 0, 1'b0);
+  coef_write_expect("set 1 in use", 1, 1'b1);
+
+  // Switch back, and write set 1 in the cycle after the launch that frees it
+  write_cfg(c);
+  wr("CMD", jd_const("JD_CMD_APPLY"));
+  launch_and_check("switch back to set 0", 1'b1, c);
+  coef_write_expect("set 1 of the launched pulse", 1, 1'b1);
+  coef_write_expect("set 0 of the next pulse", 0, 1'b1);
+  wr("COEF_ADDR", jd_const("JD_COEF_ADDR_SET") | 32'h0A5);
+  previous = coef_pulses;
+  fork
+    launch_now();
+    apb_write(12'(jd_reg("COEF_DATA")), 32'h2468, err);
+  join
+  seq_expected++;
+  wait_cycles(2);
+  check_true("set 1 write in the cycle after the launch refused", !err);
+  check_eq("set 1 write after the launch: coefficient pulses", coef_pulses, previous + 1);
+  check_eq("set 1 write after the launch: set", 32'(last_coef.set), 1);
+  check_eq("set 1 write after the launch: data", 32'(unsigned'(last_coef.data)), 32'h2468);
+
+  // Every set is writable with ENABLE clear
+  wr("CTRL", 0);
+  coef_write_expect("set 0 with ENABLE clear", 0, 1'b0);
+  coef_write_expect("set 1 with ENABLE clear", 1, 1'b0);
+  wait_idle("after the coefficient checks");
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
 endtask
 
 task automatic run_unit();
+  logic [31:0] data;
   apply_reset(5);
   wait_cycles(4);
+  rd("STATUS", data);
+  check_eq("IDLE right after reset", data & jd_const("JD_STATUS_IDLE"), jd_const("JD_STATUS_IDLE"));
   unit_apply();
   unit_arm();
   unit_counters();
   unit_commands();
+  unit_step_busy();
+  unit_idle();
+  unit_coef_sets();
 endtask
