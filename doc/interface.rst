@@ -34,7 +34,7 @@ pwrite_i               in   1      APB4 write
 pwdata_i               in   32     APB4 write data
 pstrb_i                in   4      APB4 write strobes
 pprot_i                in   3      APB4 protection, ignored
-pready_o               out  1      APB4 ready, always 1 (combinational constant)
+pready_o               out  1      APB4 ready, low while the block is in reset and high otherwise
 prdata_o               out  32     APB4 read data
 pslverr_o              out  1      APB4 error
 m_axi_aw*              out         AXI4 write address: id 4, addr 40, len 8, size 3, burst 2, lock 1, cache 4, prot 3, qos 4, valid 1; awready in
