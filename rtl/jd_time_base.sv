@@ -1,25 +1,358 @@
 // Time base
 
+// The reset also disables the assertions
+// verilator lint_off SYNCASYNCNET
 module jd_time_base (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  jd_pkg::tb_regs_t                     tb_regs_i,
-    input  jd_pkg::step_t                        sw_step_i,
-    input  jd_pkg::step_t                        servo_step_i,
-    output jd_pkg::tai_t                         time_o,
-    output jd_pkg::step_t                        step_o,
-    output logic [jd_pkg::NsWidth-1:0]           ref_phase_ns_o,
-    output logic [jd_pkg::FracWidth-1:0]         ref_phase_frac_o,
-    output logic                                 step_busy_o,
-    output logic [jd_pkg::SerBins-1:0]           pps_out_ser_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  jd_pkg::tb_regs_t                         tb_regs_i,
+    input  jd_pkg::step_t                            sw_step_i,
+    input  jd_pkg::step_t                            servo_step_i,
+    output jd_pkg::tai_t                             time_o,
+    output jd_pkg::step_t                            step_o,
+    output logic             [  jd_pkg::NsWidth-1:0] ref_phase_ns_o,
+    output logic             [jd_pkg::FracWidth-1:0] ref_phase_frac_o,
+    output logic                                     step_busy_o,
+    output logic             [  jd_pkg::SerBins-1:0] pps_out_ser_o
 );
 
-  // Placeholder body until the unit lands
-  assign time_o = '0;
-  assign step_o = '0;
-  assign ref_phase_ns_o = '0;
-  assign ref_phase_frac_o = '0;
-  assign pps_out_ser_o = '0;
-  assign step_busy_o = 1'b1;
+  import jd_pkg::*;
+  import jd_tb_pkg::*;
+
+`ifndef SYNTHESIS
+  `define JD_TB_ASSERT(name, prop) \
+  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`else
+  `define JD_TB_ASSERT(name, prop)
+`endif
+
+  localparam int unsigned TopBlock = (NsPerSecond - 64) / 64;
+  localparam int unsigned NsMax = NsPerSecond - 1;
+
+  addend_t addend1_q;
+  addend_t addend2_q;
+  addend_t addend3_q;
+  logic [32:0] frac_pair_q;
+  logic [NsWidth-1:0] interval_q;
+  logic [ExtLatencyWidth-1:0] ser_latency_q;
+  addend_t addend_snap_q;
+
+  tai_t time_q;
+  logic carry_q;
+  logic top_q;
+
+  logic step_request;
+  logic resync_request;
+  logic addend_settled;
+  logic start;
+  step_t request;
+  step_t step_pending;
+  logic busy;
+  logic x_preload;
+  logic x_load;
+  span_t x_value;
+  logic phase_preload;
+  logic phase_load;
+  span_t phase_value;
+  logic time_load;
+  tai_t time_value;
+  logic time_top;
+
+  multiples_t multiples;
+  mult_t ser_lead;
+  span_t tick_q;
+  logic [NsWidth-1:0] x_interval_q;
+  logic [NsWidth-1:0] phase_interval_q;
+  logic [NsWidth-1:0] phase_interval_less_q;
+  span_t x_event_q;
+  span_t phase_event_q;
+  logic interval_ok;
+  logic pps_on_q;
+  logic phase_on_q;
+
+  logic [37:0] x_unused;
+  logic signed [31:0] x_value_ns;
+  logic [7:0] phase_unused;
+  logic x_hit;
+  logic [2:0] x_bin;
+  logic phase_hit;
+  logic signed [31:0] phase_ns;
+  logic phase_carry;
+  logic [31:0] phase_frac;
+  logic phase_zero;
+  logic [NsWidth-1:0] phase_base;
+  logic phase_carry_in;
+  logic [SerBins-1:0] pps_word;
+  logic unused;
+
+  logic [33:0] frac_ahead;
+  logic [4:0] step_ns;
+  logic [6:0] low_sum;
+  logic wrap;
+  tai_t time_d;
+  logic carry_d;
+  logic top_d;
+
+  // Delay the addend so the carry look-ahead sees this and the next cycle's value
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addend1_q   <= '0;
+      addend2_q   <= '0;
+      addend3_q   <= '0;
+      frac_pair_q <= '0;
+    end else begin
+      addend1_q   <= tb_regs_i.addend;
+      addend2_q   <= addend1_q;
+      addend3_q   <= addend2_q;
+      frac_pair_q <= {1'b0, addend1_q.frac} + {1'b0, addend2_q.frac};
+    end
+  end
+
+  // Pick a step request or a resynchronization
+  assign step_request = sw_step_i.valid || servo_step_i.valid;
+  assign request = sw_step_i.valid ? sw_step_i : servo_step_i;
+  assign resync_request = (tb_regs_i.ref_interval != interval_q)
+                          || (tb_regs_i.ser_latency != ser_latency_q)
+                          || (addend3_q != addend_snap_q);
+  assign addend_settled = (addend1_q == tb_regs_i.addend) && (addend2_q == addend1_q)
+                          && (addend3_q == addend2_q);
+  assign start = !busy && (step_request || (resync_request && addend_settled));
+
+  always_comb begin
+    step_pending = request;
+    step_pending.valid = step_request && (request.ns < 31'sd1_000_000_000)
+                         && (request.ns > -31'sd1_000_000_000);
+    if (!step_pending.valid) begin
+      step_pending = '0;
+    end
+  end
+
+  // Capture the settings that a resynchronization applies
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval_q <= '0;
+      ser_latency_q <= '0;
+      addend_snap_q <= '0;
+    end else if (start) begin
+      interval_q <= tb_regs_i.ref_interval;
+      ser_latency_q <= tb_regs_i.ser_latency;
+      addend_snap_q <= addend3_q;
+    end
+  end
+
+  jd_tb_scale u_ser_lead (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .addend_i(addend3_q),
+      .factor_i({1'b0, tb_regs_i.ser_latency}),
+      .product_o(ser_lead)
+  );
+
+  jd_tb_step u_step (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(start),
+      .step_i(step_pending),
+      .time_i(time_q),
+      .addend_i(addend3_q),
+      .interval_i(tb_regs_i.ref_interval),
+      .ser_lead_i(ser_lead),
+      .busy_o(busy),
+      .step_o(step_o),
+      .x_preload_o(x_preload),
+      .x_load_o(x_load),
+      .x_value_o(x_value),
+      .phase_preload_o(phase_preload),
+      .phase_load_o(phase_load),
+      .phase_value_o(phase_value),
+      .time_load_o(time_load),
+      .time_value_o(time_value),
+      .time_top_o(time_top)
+  );
+
+  // Advance the fraction and look one carry ahead
+  assign frac_ahead = {2'b00, time_q.frac} + {1'b0, frac_pair_q};
+  assign carry_d = carry_q ? frac_ahead[33] : (frac_ahead[33] || frac_ahead[32]);
+
+  // Roll the nanoseconds over inside the top 64 ns block only
+  assign step_ns = {1'b0, addend3_q.ns} + 5'(carry_q);
+  assign low_sum = {1'b0, time_q.ns[5:0]} + {2'b00, step_ns};
+  assign wrap = top_q && low_sum[6];
+
+  always_comb begin
+    time_d.frac = time_q.frac + addend3_q.frac;
+    if (wrap) begin
+      time_d.ns = NsWidth'(low_sum[5:0]);
+      time_d.sec = time_q.sec + 1'b1;
+      top_d = 1'b0;
+    end else begin
+      time_d.ns = time_q.ns + NsWidth'(step_ns);
+      time_d.sec = time_q.sec;
+      top_d = (time_q.ns[NsWidth-1:6] == (NsWidth - 6)'(TopBlock) && !low_sum[6])
+              || (time_q.ns[NsWidth-1:6] == (NsWidth - 6)'(TopBlock - 1) && low_sum[6]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q  <= '0;
+      carry_q <= 1'b0;
+      top_q   <= 1'b0;
+    end else if (time_load) begin
+      time_q  <= time_value;
+      carry_q <= ({1'b0, time_value.frac} + {1'b0, addend2_q.frac}) >= 33'h1_0000_0000;
+      top_q   <= time_top;
+    end else begin
+      time_q  <= time_d;
+      carry_q <= carry_d;
+      top_q   <= top_d;
+    end
+  end
+
+  // Form the countdown operands, each with the interval it was loaded for
+  assign interval_ok = (interval_q >= NsWidth'(RefIntervalMin))
+                       && (interval_q <= NsWidth'(NsPerSecond));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= '0;
+      x_interval_q <= '0;
+      phase_interval_q <= '0;
+      phase_interval_less_q <= '0;
+      x_event_q <= '0;
+      phase_event_q <= '0;
+      pps_on_q <= 1'b0;
+      phase_on_q <= 1'b0;
+    end else begin
+      tick_q <= span_neg_addend(addend2_q);
+      x_event_q.frac <= span_neg_addend(addend2_q).frac;
+      x_event_q.ns <= $signed({2'd0, x_interval_q}) + span_neg_addend(addend2_q).ns;
+      phase_event_q.frac <= span_neg_addend(addend2_q).frac;
+      phase_event_q.ns <= $signed({2'd0, phase_interval_q}) + span_neg_addend(addend2_q).ns;
+      if (x_load) begin
+        x_interval_q <= interval_q;
+        pps_on_q <= interval_ok;
+      end
+      if (phase_load) begin
+        phase_interval_q <= interval_q;
+        phase_interval_less_q <= interval_q - 1'b1;
+        phase_on_q <= interval_ok;
+      end
+    end
+  end
+
+  jd_tb_multiples u_multiples (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .addend_i(addend3_q),
+      .multiples_o(multiples)
+  );
+
+  // Count down to the next PPS edge, two cycles ahead of the port
+  jd_tb_countdown u_pps_countdown (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .multiples_i(multiples),
+      .tick_i(tick_q),
+      .event_i(x_event_q),
+      .alt_valid_i(1'b0),
+      .alt_fresh_i(1'b0),
+      .alt_i('0),
+      .veto_i(1'b0),
+      .preload_i(x_preload),
+      .preload_value_i(x_value),
+      .load_i(x_load),
+      .alt_taken_o(x_unused[0]),
+      .hit_o(x_hit),
+      .bin_o(x_bin),
+      .bin_next_o(x_unused[3:1]),
+      .skip_o(x_unused[4]),
+      .value_ns_o(x_value_ns),
+      .value_carry_o(x_unused[5]),
+      .value_frac_o(x_unused[37:6])
+  );
+
+  jd_tb_pulse_word u_pps_word (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(x_hit && pps_on_q && tb_regs_i.pps_width != '0),
+      .bin_i  (x_bin),
+      .width_i(tb_regs_i.pps_width),
+      .word_o (pps_word)
+  );
+
+  // Count down to the next interval boundary, one cycle ahead
+  jd_tb_countdown u_phase_countdown (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .multiples_i(multiples),
+      .tick_i(tick_q),
+      .event_i(phase_event_q),
+      .alt_valid_i(1'b0),
+      .alt_fresh_i(1'b0),
+      .alt_i('0),
+      .veto_i(1'b0),
+      .preload_i(phase_preload),
+      .preload_value_i(phase_value),
+      .load_i(phase_load),
+      .alt_taken_o(phase_unused[0]),
+      .hit_o(phase_hit),
+      .bin_o(phase_unused[3:1]),
+      .bin_next_o(phase_unused[6:4]),
+      .skip_o(phase_unused[7]),
+      .value_ns_o(phase_ns),
+      .value_carry_o(phase_carry),
+      .value_frac_o(phase_frac)
+  );
+
+  // Turn the countdown into the phase of the next cycle
+  assign phase_zero = (phase_frac == '0)
+                      && ((phase_ns == '0 && !phase_carry) || (&phase_ns && phase_carry));
+  assign phase_base = (phase_carry && phase_frac != '0) ? phase_interval_less_q : phase_interval_q;
+  assign phase_carry_in = !phase_carry && phase_frac == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_phase_ns_o   <= '0;
+      ref_phase_frac_o <= '0;
+    end else if (!phase_on_q || phase_zero) begin
+      ref_phase_ns_o   <= '0;
+      ref_phase_frac_o <= '0;
+    end else begin
+      ref_phase_ns_o   <= phase_base + ~phase_ns[NsWidth-1:0] + NsWidth'(phase_carry_in);
+      ref_phase_frac_o <= -phase_frac;
+    end
+  end
+
+  // Register the port word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pps_out_ser_o <= '0;
+    end else begin
+      pps_out_ser_o <= pps_word;
+    end
+  end
+
+  assign unused = ^{
+    tb_regs_i.des_latency, frac_ahead[31:0], phase_hit, x_unused, x_value_ns, phase_unused
+  };
+
+  assign time_o = time_q;
+  assign step_busy_o = busy;
+
+  // Invariants
+  `JD_TB_ASSERT(a_ns_range, time_q.ns <= NsWidth'(NsMax))
+  `JD_TB_ASSERT(
+      a_time_forward,
+      time_load || time_d.sec != time_q.sec || {time_d.ns, time_d.frac} >= {time_q.ns, time_q.frac})
+  `JD_TB_ASSERT(a_sec_step,
+                time_load || time_d.sec == time_q.sec || time_d.sec == time_q.sec + 1'b1)
+  `JD_TB_ASSERT(a_top_flag, top_q == (time_q.ns[NsWidth-1:6] == (NsWidth - 6)'(TopBlock)))
+  `JD_TB_ASSERT(a_carry_flag,
+                carry_q == (({1'b0, time_q.frac} + {1'b0, addend3_q.frac}) >= 33'h1_0000_0000))
+  `JD_TB_ASSERT(a_step_notice, step_o.valid |-> busy)
+  `JD_TB_ASSERT(a_phase_range, !phase_on_q || ref_phase_ns_o < phase_interval_q)
+
+  `undef JD_TB_ASSERT
 
 endmodule

@@ -22,7 +22,15 @@ rtl/jd_stream_write.sv
 rtl/jd_state_streamer.sv
 rtl/jd_gauge_filter.sv
 rtl/jd_trace_packer.sv
+rtl/jd_tb_pkg.sv
+rtl/jd_tb_multiples.sv
+rtl/jd_tb_scale.sv
+rtl/jd_tb_countdown.sv
+rtl/jd_tb_pulse_word.sv
+rtl/jd_tb_step.sv
 rtl/jd_time_base.sv
+rtl/jd_servo_edge.sv
+rtl/jd_servo_dac.sv
 rtl/jd_pps_servo.sv
 rtl/jd_pulse_scheduler.sv
 rtl/jd_ctrl_pkg.sv

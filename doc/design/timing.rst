@@ -1,0 +1,94 @@
+Timing design
+=============
+
+The time base, the pulse scheduler and the PPS servo front end share one idea: every recurrence that must run once per cycle is kept to a single carry chain, and everything that is wider or needs a decision is either prepared a cycle ahead or computed over many cycles in a sequence that the rest of the design never waits for. The port behaviour is in the interface specification, and this page describes how the units reach it.
+
+Time counter
+------------
+
+The counter holds seconds, nanoseconds and the fraction as separate registers. The fraction adds the addend every cycle. Its carry into the nanoseconds is not taken from that add but from a register, ``carry_q``, which holds the carry of the current cycle's fraction add and is itself computed one cycle ahead from ``frac_q + A(c) + A(c+1)`` in a 34-bit add. The addend reaches the counter through three registers so that both A(c) and A(c+1) are known, and the look-ahead stays exact across a change of ADDEND. The nanoseconds then add ``A.ns + carry_q`` with the carry as a carry-in, so each cycle has one 32-bit add for the fraction, one 30-bit add for the nanoseconds and one 34-bit look-ahead add, all in parallel.
+
+The rollover at 10^9 is decided a cycle ahead as well. Because 10^9 is a multiple of 64, the counter keeps a flag, ``top_q``, that is set when the nanoseconds lie in the last 64 ns block of the second. The flag for the next cycle needs only two 24-bit equality compares on the current value and the carry out of the low six bits. Inside that block the wrap is the carry out of a 7-bit add of the low bits, and the wrapped value is simply those low bits, so the seconds increment follows a 7-bit add and never a 30-bit compare. Assertions check both flags against their definitions in every cycle, and that the time never decreases except in the cycle that loads a step.
+
+Steps and resynchronization
+---------------------------
+
+A step is never added to the running counter. The unit instead predicts the whole time at the step's cycle J, V = T(r) + Δ + 64·A, where 64·A is the addend shifted by six bits, and loads V into the counter at the edge that starts cycle J. The prediction runs in ``jd_tb_step`` as a fixed sequence counted from the request. A change of REF_INTERVAL, SER_LATENCY or ADDEND runs the same sequence with Δ = 0, because each of them changes the phase countdowns below.
+
+==========  ==========================================================================
+Cycle       Work
+==========  ==========================================================================
+r           Request, time, addend and interval sampled
+r + 1       Fraction plus step fraction; low 24 seconds bits plus step seconds
+r + 2       Plus the 64-cycle run; nanoseconds plus step nanoseconds; high seconds bits
+r + 3       Plus the run's nanoseconds
+r + 4       The sum plus and minus 10^9, in parallel
+r + 5       Select the value in range and the seconds adjustment of -1, 0 or +1
+r + 6       Seconds adjusted, low half; start of the modulo reduction
+r + 7       Seconds adjusted, high half
+r + 7..36   Nanoseconds of V modulo REF_INTERVAL, one quotient bit per cycle
+r + 37      Phase countdown R - (V mod R), output lead rounded up to 2^-32 ns
+r + 38..40  PPS countdown, the phase countdown minus the lead, wrapped into the interval
+r + 41      Rollover flag of V
+r + 56      ``step_o`` registered, valid in r + 57
+r + 60, 61  PPS countdown placed and loaded
+r + 61, 62  Phase countdown placed and loaded
+r + 63      Time loaded, valid from cycle J = r + 64
+==========  ==========================================================================
+
+The reduction uses one 30-bit compare and subtract per cycle against the interval shifted down by one bit each cycle, so there is no divider. Every add in the sequence is at most 33 bits, and the 48-bit seconds add is split into two halves with a registered carry. The carry look-ahead of the counter is recomputed at the load from the loaded fraction and the addend of cycle J.
+
+Countdowns
+----------
+
+``jd_tb_countdown`` is shared by the PPS, the reference phase and the scheduler. It holds a signed 32-bit nanosecond count, a fraction and a pending carry from the fraction into the nanoseconds, so each cycle is one 32-bit fraction add and one 32-bit add with a carry-in. The operand is minus the addend in a normal cycle, the interval minus the addend in the cycle of an event or while the count is negative, and a replacement operand for a step in the scheduler.
+
+The event decision is made one cycle ahead. The unit compares eight times the count with the addend multiples 8A to 16A, which tells whether the next count lands in [0, A) and in which eighth of A it lands. That eighth is the serializer bin. The compare is 43 bits wide (eight integer nanoseconds, the fraction and three bits for the eighths), and the count first passes a check that its upper bits are zero, so a large count never reaches the comparators. The multiples of the addend come from ``jd_tb_multiples`` in two registered stages and change only with ADDEND.
+
+A load sets the count to a value and the decision register to that value's own placement, which is computed one cycle earlier with the multiples 0 to 8A. This is what lets the time base switch the PPS and phase countdowns to the new time exactly at the first word that the new time affects.
+
+The PPS countdown runs two cycles ahead of the port and includes SER_LATENCY bins, so its event cycle is two cycles before the word and the pulse generator and the port register fill those two cycles. The phase countdown runs one cycle ahead, so the registered phase output matches ``time_o`` in every cycle. Its phase is formed as R - count with a single 30-bit add, with R - 1 held in a register for the one case that needs it.
+
+Pulse scheduler
+---------------
+
+The scheduler's countdown holds the time from T(c) to the next grid point less the output lead, (16 + SER_LATENCY)·A/8, rounded up to 2^-32 ns. The lead comes from ``jd_tb_scale``, a shift-and-add multiplier that takes nine cycles and runs continuously, so its product follows a change of its inputs within 20 cycles and is 0 for the first 20 cycles after reset. At a launch the event operand is the period of the current ring entry minus the addend, prepared from the ring in three registered stages. It is also latched as the operand for skipped grid points until the next launch.
+
+Arming takes nine steps: the seconds are compared with T and T + 1, the nanosecond difference is formed, the range is checked on it, and the lead, the fraction of T and ten addends (the cycles until the load) are subtracted with one add per stage. The countdown is placed in cycle s + 8 and loaded in cycle s + 9.
+
+A step reaches the scheduler seven cycles before the time changes. Over three stages it forms -(Δ + A) and checks the range, and the countdown takes that value as its operand in place of the normal one in cycle J - 4. The countdown runs two cycles ahead of the port, so from cycle J - 3 on its decisions are for words in the stepped time, while the decision made in cycle J - 4 itself still predicts the old count and is for the word of cycle J - 1, which is in the old time. Both are therefore right without any correction. When the old count predicts a launch for cycle J - 3, the operand waits until the cycle after that launch, which is far from any other grid point. The operand can be late only while the count is negative and periods are being added, and any decision made while it is late is suppressed, so such a grid point is skipped.
+
+The spacing rule needs floor(8·P/A), which a restoring divider computes in 28 cycles after each launch with a 37-bit compare per cycle. Its result, adjusted by the previous launch's bin, is split into a cycle count and a bin, so the check against the cycles since the last launch is one 33-bit compare and a 3-bit compare, in parallel with the placement. The check vetoes the decision, and the grid point then passes and is counted by the negative-count rule like any other skipped point.
+
+The descriptor takes T in the cycle of ``launch_o``, so a step between the decision and the port cannot affect it, and adds (SER_LATENCY + bin)·A/8 in 2^-35 ns units. The 45-bit offset is formed a cycle earlier from the bin, and the fraction carry, the nanoseconds and the rollover with the seconds increment take one stage each. The residual is eight times the count at the launch less the bin's multiple of A, shifted to 2^-16 ns.
+
+PPS servo front end
+-------------------
+
+``jd_servo_edge`` registers the deserializer word with the last bin of the previous word, so a rising edge across a word boundary is found. A priority encoder gives the first edge, and the run of ones from it or from bin 0 gives the pulse width in the current word. A 9-bit counter carries the width across words until it reaches GLITCH_MIN or the pulse ends. The timestamp pipeline takes T three cycles after the word, subtracts (24 + DES_LATENCY - j)·A/8 rounded up, and handles the borrow into the seconds, one add per stage. It holds one result until the pulse is accepted or dropped, which is why a new edge is not looked for until then.
+
+``jd_servo_dac`` counts half periods of DAC_DIV + 1 cycles. It drives SCLK, SYNC_N and SDIN from registers that change only at the start of a half period.
+
+Adds wider than 32 bits
+-----------------------
+
+The rule of one 32-bit add per stage is kept on every per-cycle path of the counter and the countdowns. These adds and compares are wider. They are the first places to look when slow-corner timing is run, which has not yet been done.
+
+===========================================  =====  ================================================
+Path                                         Bits   Note
+===========================================  =====  ================================================
+Time counter carry look-ahead                34     Register to register, in parallel with the fraction add
+Countdown placement compare                  43     Nine compares in parallel, upper bits gated by a zero check
+Addend multiples                             45     Changes only with ADDEND
+Lead multiplier accumulator                  45     Changes only with ADDEND and the latencies
+Descriptor and timestamp offsets             45     Once per launch or reference pulse
+Spacing divider                              37     One compare and subtract per cycle for 28 cycles
+===========================================  =====  ================================================
+
+Known limitations
+-----------------
+
+* The servo loop, lock detection, holdover, the acceptance window and the doubled and missing checks are not built. The front end reports timestamps and glitches only.
+* A step that reaches the scheduler while it is adding periods for passed grid points is applied late, and a grid point decided in between is skipped, as stated in the interface specification.
+* A change of ADDEND or SER_LATENCY while the scheduler is armed is not applied to its countdown, and one during a step makes the step inaccurate.
+* The units are exercised by the top-level timing tests, and by no unit testbench of their own. Slow-corner timing (``make synth``) has not been run for them.
