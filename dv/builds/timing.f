@@ -1,0 +1,4 @@
+-f rtl/jd_sim_models.f
+-f rtl/jd_top.f
++incdir+dv/tb_timing
+dv/tb_timing/tb_timing.sv

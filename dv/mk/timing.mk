@@ -1,0 +1,36 @@
+# Timing and control tests at the top level
+
+BUILDS += timing
+timing_TOP := tb_timing
+
+RUNS += launch_grid
+launch_grid_BUILD := timing
+launch_grid_ARGS := +test=launch_grid +seed=1
+
+RUNS += period_change
+period_change_BUILD := timing
+period_change_ARGS := +test=period_change +seed=2
+
+RUNS += launch_steps
+launch_steps_BUILD := timing
+launch_steps_ARGS := +test=launch_steps +seed=3
+
+RUNS += launch_fullwindow
+launch_fullwindow_BUILD := timing
+launch_fullwindow_ARGS := +test=launch_fullwindow +seed=4
+
+RUNS += arm_newset
+arm_newset_BUILD := timing
+arm_newset_ARGS := +test=arm_newset +seed=5
+
+RUNS += apply_checks
+apply_checks_BUILD := timing
+apply_checks_ARGS := +test=apply_checks +seed=6
+
+RUNS += pps_time
+pps_time_BUILD := timing
+pps_time_ARGS := +test=pps_time +seed=7
+
+RUNS += ref_dac
+ref_dac_BUILD := timing
+ref_dac_ARGS := +test=ref_dac +seed=8

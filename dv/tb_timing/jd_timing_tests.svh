@@ -1,0 +1,528 @@
+// Timing and control tests
+
+// Wait until the launch decoder has seen a number of edges
+task automatic wait_launches(int count, longint limit);
+  longint start = cycle;
+  while (launch_dec.rise_cycle.size() < count && cycle - start < limit) @(posedge clk);
+  check(launch_dec.rise_cycle.size() >= count,
+        $sformatf("saw %0d launches, expected %0d", launch_dec.rise_cycle.size(), count));
+endtask
+
+// Command a time step and track it in the model
+task automatic do_step(longint delta_ns, output longint bracket_lo, output longint bracket_hi);
+  tfix_t prior, value, delta;
+  longint c_before, c_read, c_last;
+  logic [63:0] sec_part;
+  longint ns_part;
+  delta = tfix_t'(delta_ns) <<< 32;
+  read_time(prior, c_before);
+  check(prior == time_model.at(c_before),
+        $sformatf("time %s before the step, model %s", tfix_str(prior),
+                  tfix_str(time_model.at(c_before))));
+  sec_part = 64'(delta_ns / 64'sd1_000_000_000);
+  ns_part = delta_ns % 64'sd1_000_000_000;
+  wr(RegStepSecLo, sec_part[31:0]);
+  wr(RegStepSecHi, {16'h0, sec_part[47:32]});
+  wr(RegStepNs, 32'(ns_part) & 32'h7FFF_FFFF);
+  wr(RegStepFrac, 0);
+  wr(RegCmd, 32'h8);
+
+  // Poll the time until the step shows
+  c_last = cycle;
+  bracket_lo = -1;
+  bracket_hi = -1;
+  for (int poll = 0; poll < 100; poll++) begin
+    read_time(value, c_read);
+    if (value != time_model.at(c_read)) begin
+      check(value == time_model.at(c_read) + delta,
+            $sformatf("step of %0d ns gave %s, expected %s", delta_ns, tfix_str(value),
+                      tfix_str(time_model.at(c_read) + delta)));
+      bracket_lo = c_last;
+      bracket_hi = c_read;
+      time_model.add_segment(c_read, c_read, value);
+      break;
+    end
+    c_last = c_read;
+  end
+  check(bracket_hi >= 0, $sformatf("step of %0d ns never showed", delta_ns));
+  $display("[%0d] step of %0d ns took effect between cycles %0d and %0d", cycle, delta_ns,
+           bracket_lo, bracket_hi);
+endtask
+
+// Launch grid at three periods, one of them a multiple of the 3.75 ns bin time
+task automatic test_launch_grid();
+  tfix_t periods[3];
+  int gates[3] = '{43, 200, 854};
+  periods[0] = tfix_t'(10_000) <<< 32;
+  periods[1] = (tfix_t'(10_001) <<< 32) + tfix_t'(32'h4000_0000);
+  periods[2] = (tfix_t'(10_000) <<< 32) + tfix_t'(32'h1F9A_D6E0);
+  wr(RegSerLatency, ser_latency);
+  for (int p = 0; p < 3; p++) begin
+    tfix_t t0;
+    int indices[$];
+    logic [31:0] value;
+    $display("[%0d] launch grid with period %s, gate %0d bins", cycle, tfix_str(periods[p]),
+             gates[p]);
+    set_config(periods[p] >>> 32, 32'(periods[p]), 32, gates[p], 32'h0010_0000);
+    wr(RegCtrl, 1);
+    launch_dec.clear();
+    arm_after(30_000, t0);
+    wait_launches(12, 200_000);
+    check_launch_grid(t0, periods[p], 0, gates[p], indices);
+    for (int e = 0; e < indices.size(); e++) begin
+      check(indices[e] == e, $sformatf("launch %0d on grid index %0d", e, indices[e]));
+    end
+    rd(RegPulseIndexLo, value);
+    check(value >= 11, $sformatf("PULSE_INDEX_LO %0d after 12 launches", value));
+    wr(RegCmd, 32'h4);
+    wr(RegCtrl, 0);
+    wait_cycles(20_000);
+  end
+endtask
+
+// A period applied while armed sets the interval after its first pulse
+task automatic test_period_change();
+  tfix_t t0;
+  tfix_t p_old = tfix_t'(20_000) <<< 32;
+  tfix_t p_new = tfix_t'(10_000) <<< 32;
+  longint apply_cycle;
+  logic [31:0] rdata;
+  bit err;
+  int capture;
+  tfix_t grid;
+  bit applied;
+  wr(RegSerLatency, ser_latency);
+  set_config(20_000, 0, 64, 100, 32'h0010_0000);
+  wr(RegCtrl, 1);
+  arm_after(30_000, t0);
+  wait_launches(3, 200_000);
+  wait_cycles(3000);
+
+  // Apply the shorter period in the middle of an interval
+  wr(RegPeriodNs, 10_000);
+  apb(1, RegCmd, 32'h1, rdata, err, apply_cycle);
+  check(!err, "APPLY answered PSLVERR");
+  wait_launches(9, 400_000);
+
+  capture = -1;
+  for (int e = 0; e < launch_dec.rise_cycle.size(); e++) begin
+    if (capture < 0 && launch_dec.rise_cycle[e] > apply_cycle) capture = e;
+  end
+  $display("[%0d] APPLY at cycle %0d captured by launch %0d", cycle, apply_cycle, capture);
+  grid = t0;
+  for (int e = 0; e < launch_dec.rise_cycle.size(); e++) begin
+    tfix_t pin = pin_time(launch_dec.rise_cycle[e], launch_dec.rise_bin[e], ser_latency);
+    tfix_t early = grid - pin;
+    check(early >= 0 && early < time_model.bin() + 1,
+          $sformatf("launch %0d at %s, grid %s", e, tfix_str(pin), tfix_str(grid)));
+    grid = grid + ((capture >= 0 && e > capture) ? p_new : p_old);
+  end
+  irq_bit(IrqApplied, applied);
+  check(applied, "IRQ APPLIED not set after the period change");
+  wr(RegCtrl, 0);
+endtask
+
+// Forward and backward steps while armed
+task automatic test_launch_steps();
+  tfix_t t0;
+  tfix_t period = tfix_t'(10_000) <<< 32;
+  longint min_spacing = longint'((tfix_t'(8) * period) / Addend);
+  longint lo[$], hi[$];
+  longint step_ns[5] = '{6_000, 25_000, -5_000, 300_000_000, -3_000};
+  logic [31:0] skipped, launched, status;
+  int indices[$];
+  int first_k;
+  bit disarm_irq;
+  wr(RegSerLatency, ser_latency);
+  set_config(10_000, 0, 32, 60, 32'h0010_0000);
+  wr(RegCtrl, 1);
+  wr(RegCntLaunchSkipped, 0);
+  arm_after(30_000, t0);
+  wait_launches(3, 200_000);
+  for (int s = 0; s < 5; s++) begin
+    longint l, h;
+    int prior = launch_dec.rise_cycle.size();
+    wait_cycles(1000 + $urandom_range(0, 3000));
+    do_step(step_ns[s], l, h);
+    lo.push_back(l);
+    hi.push_back(h);
+    wait_launches(prior + 3, 400_000);
+  end
+
+  // Every launch on the grid, spacing kept, skips counted
+  for (int e = 0; e < launch_dec.rise_cycle.size(); e++) begin
+    tfix_t pin = pin_time(launch_dec.rise_cycle[e], launch_dec.rise_bin[e], ser_latency);
+    tfix_t offset = pin - t0;
+    longint k = longint'((offset + period - 1) / period);
+    tfix_t early = t0 + tfix_t'(k) * period - pin;
+    bit ambiguous = 0;
+    for (int s = 0; s < lo.size(); s++) begin
+      if (launch_dec.rise_cycle[e] > lo[s] && launch_dec.rise_cycle[e] <= hi[s]) ambiguous = 1;
+    end
+    if (ambiguous) begin
+      $display("launch %0d falls in a step bracket, not measured", e);
+      indices.push_back(-1);
+      continue;
+    end
+    check(early >= 0 && early < time_model.bin() + 1,
+          $sformatf("launch %0d at %s is %s prior grid point %0d", e, tfix_str(pin),
+                    tfix_str(early), k));
+    indices.push_back(int'(k));
+    if (e > 0) begin
+      longint spacing = 8 * (launch_dec.rise_cycle[e] - launch_dec.rise_cycle[e-1])
+          + launch_dec.rise_bin[e] - launch_dec.rise_bin[e-1];
+      check(spacing >= min_spacing, $sformatf("launch %0d only %0d bins after the previous one",
+                                              e, spacing));
+    end
+  end
+  for (int e = 1; e < indices.size(); e++) begin
+    if (indices[e] >= 0 && indices[e-1] >= 0) begin
+      check(indices[e] > indices[e-1], $sformatf("grid index went from %0d to %0d", indices[e-1],
+                                                 indices[e]));
+    end
+  end
+  first_k = indices[0];
+  rd(RegCntLaunchSkipped, skipped);
+  rd(RegCntLaunched, launched);
+  $display("[%0d] %0d launches, grid %0d to %0d, %0d skipped", cycle, launched, first_k,
+           indices[indices.size()-1], skipped);
+  if (indices[indices.size()-1] >= 0) begin
+    check(longint'(skipped) == longint'(indices[indices.size()-1] - first_k + 1)
+          - longint'(launch_dec.rise_cycle.size()),
+          $sformatf("CNT_LAUNCH_SKIPPED %0d does not match the grid gaps", skipped));
+  end
+
+  // Step beyond the range disarms
+  clear_irq();
+  begin
+    longint l, h;
+    int prior;
+    do_step(64'sd2_000_000_000, l, h);
+    wait_cycles(100);
+    prior = launch_dec.rise_cycle.size();
+    irq_bit(IrqStepDisarm, disarm_irq);
+    check(disarm_irq, "IRQ STEP_DISARM not set after a 2 s step");
+    rd(RegStatus, status);
+    check(!status[2], "still armed after a 2 s step");
+    wait_cycles(30_000);
+    check(launch_dec.rise_cycle.size() == prior, "launch after the disarming step");
+  end
+  wr(RegCtrl, 0);
+endtask
+
+// A 1 ns forward step with back-to-back full windows skips the early grid point
+task automatic test_launch_fullwindow();
+  tfix_t t0;
+  tfix_t period = tfix_t'(491_524) <<< 32;
+  longint min_spacing = longint'((tfix_t'(8) * period) / Addend);
+  int indices[$];
+  logic [31:0] skipped;
+  watchdog_cycles = 2_500_000;
+  wr(RegSerLatency, ser_latency);
+  set_config(491_524, 0, 131_072, 43, 32'h0100_0000);
+  wr(RegCtrl, 1);
+  wr(RegCntLaunchSkipped, 0);
+  arm_after(20_000, t0);
+  wait_launches(1, 100_000);
+  wait_cycles(100_000);
+  begin
+    longint l, h;
+    do_step(1, l, h);
+  end
+  wait_launches(2, 800_000);
+  for (int e = 0; e < launch_dec.rise_cycle.size(); e++) begin
+    tfix_t pin = pin_time(launch_dec.rise_cycle[e], launch_dec.rise_bin[e], ser_latency);
+    longint k = longint'((pin - t0 + period - 1) / period);
+    tfix_t early = t0 + tfix_t'(k) * period - pin;
+    check(early >= 0 && early < time_model.bin() + 1,
+          $sformatf("launch %0d at %s, %s prior grid %0d", e, tfix_str(pin), tfix_str(early), k));
+    indices.push_back(int'(k));
+  end
+  check(indices.size() >= 2 && indices[1] == 2,
+        $sformatf("after a 1 ns step the second launch is grid point %0d, expected 2",
+                  indices.size() >= 2 ? indices[1] : -1));
+  if (launch_dec.rise_cycle.size() >= 2) begin
+    longint spacing = 8 * (launch_dec.rise_cycle[1] - launch_dec.rise_cycle[0])
+        + launch_dec.rise_bin[1] - launch_dec.rise_bin[0];
+    check(spacing >= min_spacing, $sformatf("spacing %0d bins below %0d", spacing, min_spacing));
+  end
+  rd(RegCntLaunchSkipped, skipped);
+  check(skipped == 1, $sformatf("CNT_LAUNCH_SKIPPED %0d, expected 1", skipped));
+  wr(RegCtrl, 0);
+endtask
+
+// Arm checks and captures its set, after a disable and straight after reset
+task automatic test_arm_newset();
+  tfix_t t0;
+  int indices[$];
+  logic [31:0] status;
+  longint start;
+  wr(RegSerLatency, ser_latency);
+
+  // Run set A
+  set_config(20_000, 0, 256, 80, 32'h0010_0000);
+  wr(RegCtrl, 1);
+  arm_after(30_000, t0);
+  wait_launches(3, 200_000);
+  wr(RegCtrl, 0);
+  start = cycle;
+  do begin
+    wait_cycles(200);
+    rd(RegStatus, status);
+  end while (!status[0] && cycle - start < 200_000);
+  check(status[0], "IDLE not reached after clearing ENABLE");
+
+  // Apply set B while disabled, then enable and arm
+  $display("[%0d] set B after disable", cycle);
+  set_config(15_000, 0, 512, 80, 32'h0020_0000);
+  wr(RegCmd, 32'h1);
+  wr(RegCtrl, 1);
+  mem.clear_range();
+  launch_dec.clear();
+  arm_after(30_000, t0);
+  wait_launches(4, 200_000);
+  check_launch_grid(t0, tfix_t'(15_000) <<< 32, 0, 80, indices);
+  check(indices.size() >= 2 && indices[0] == 0 && indices[1] == 1,
+        "set B: launch 1 is not at t0 + P_B");
+  check(mem.lowest_addr >= 40'h0020_0000 && mem.highest_addr < 40'h0020_0000 + 16 * 512,
+        $sformatf("set B: memory access from 0x%0h to 0x%0h outside its state area",
+                  mem.lowest_addr, mem.highest_addr));
+  wr(RegCtrl, 0);
+  wait_cycles(20_000);
+
+  // Straight after reset
+  $display("[%0d] set C straight after reset", cycle);
+  reset_block();
+  wr(RegSerLatency, ser_latency);
+  set_config(12_000, 0, 128, 50, 32'h0030_0000);
+  wr(RegCtrl, 1);
+  mem.clear_range();
+  arm_after(30_000, t0);
+  wait_launches(4, 200_000);
+  check_launch_grid(t0, tfix_t'(12_000) <<< 32, 0, 50, indices);
+  check(indices.size() >= 2 && indices[1] == 1, "set C: launch 1 is not at t0 + P_C");
+  check(mem.lowest_addr >= 40'h0030_0000 && mem.highest_addr < 40'h0030_0000 + 16 * 128,
+        $sformatf("set C: memory access from 0x%0h to 0x%0h outside its state area",
+                  mem.lowest_addr, mem.highest_addr));
+  wr(RegCtrl, 0);
+endtask
+
+// One APPLY rejection case
+typedef struct {
+  logic [11:0] addr;
+  logic [31:0] bad;
+  logic [31:0] good;
+  int reason;
+  string name;
+} case_t;
+
+// Every APPLY rejection check, then a good set and framed traces
+task automatic test_apply_checks();
+  tfix_t t0;
+  logic [31:0] apply_status;
+  logic [31:0] rdata;
+  bit rejected, applied, refused;
+  case_t cases[$];
+  cases.push_back('{RegPeriodNs, 9_999, 20_000, 0, "period below 10 us"});
+  cases.push_back('{RegRoundTripNs, 25_000, 0, 0, "period below the round trip"});
+  cases.push_back('{RegWinLength, 100, 256, 1, "length not a multiple of 32"});
+  cases.push_back('{RegWinOffset, 20_400, 0, 1, "window past the period"});
+  cases.push_back('{RegTraceCount, 0, 256, 2, "trace count 0"});
+  cases.push_back('{RegTraceStride, 0, 1, 2, "trace stride 0"});
+  cases.push_back('{RegTraceStart, 250, 0, 2, "selection past the window"});
+  cases.push_back('{RegGauge, 0, 1, 3, "gauge 0"});
+  cases.push_back('{RegGauge, 257, 1, 3, "gauge 257"});
+  cases.push_back('{RegFilter, 32'h3, 32'h0, 3, "HP_K 3"});
+  cases.push_back('{RegFilter, 32'h300, 32'h0, 3, "OUT_MODE 3"});
+  cases.push_back('{RegFilter, 32'h5000, 32'h0, 3, "AVG_LOG2 5"});
+  cases.push_back('{RegGateBins, 42, 80, 3, "gate 42 bins"});
+  cases.push_back('{RegGateBins, 855, 80, 3, "gate 855 bins"});
+
+  wr(RegSerLatency, ser_latency);
+  set_config(20_000, 0, 256, 80, 32'h0010_0000);
+  wr(RegCtrl, 1);
+  arm_after(30_000, t0);
+  wait_launches(2, 200_000);
+
+  // Arm while armed is refused
+  clear_irq();
+  wr_expect_err(RegCmd, 32'h2);
+  wait_cycles(20);
+  irq_bit(IrqArmRefused, refused);
+  check(refused, "ARM while armed did not raise ARM_REFUSED");
+
+  foreach (cases[i]) begin
+    int seen;
+    clear_irq();
+    if (cases[i].name == "selection past the window") wr(RegTraceCount, 7);
+    wr(cases[i].addr, cases[i].bad);
+    wr(RegCmd, 32'h1);
+    wr_expect_err(RegGauge, 2);
+    seen = launch_dec.rise_cycle.size();
+    wait_launches(seen + 1, 100_000);
+    wait_cycles(100);
+    irq_bit(IrqRejected, rejected);
+    irq_bit(IrqApplied, applied);
+    rd(RegApplyStatus, apply_status);
+    check(rejected && !applied && apply_status[1] && apply_status[4 + cases[i].reason],
+          $sformatf("%s: rejected %0d applied %0d APPLY_STATUS 0x%08h", cases[i].name, rejected,
+                    applied, apply_status));
+    wr(cases[i].addr, cases[i].good);
+    if (cases[i].name == "selection past the window") wr(RegTraceCount, 256);
+  end
+
+  // A good set is applied and the traces keep their framing
+  clear_irq();
+  wr(RegGauge, 4);
+  wr(RegCmd, 32'h1);
+  begin
+    int seen = launch_dec.rise_cycle.size();
+    wait_launches(seen + 3, 200_000);
+  end
+  irq_bit(IrqApplied, applied);
+  check(applied, "good set not applied");
+  check(frames_seen > 4, $sformatf("only %0d trace frames seen", frames_seen));
+  foreach (frame_lengths[f]) begin
+    check(frame_lengths[f] == 2 + 256 / 8 + 1,
+          $sformatf("frame %0d has %0d beats, expected %0d", f, frame_lengths[f], 2 + 256 / 8 + 1));
+  end
+  check(bad_magic == 0, $sformatf("%0d frames without the header magic", bad_magic));
+  wr(RegCtrl, 0);
+endtask
+
+// Output PPS placement, rollover and steps across the seconds boundary
+task automatic test_pps_time();
+  tfix_t interval = tfix_t'(100_000) <<< 32;
+  tfix_t now;
+  longint c_now, l, h;
+  longint lo[$], hi[$];
+  logic [31:0] sec_lo;
+  ser_latency = 6;
+  wr(RegSerLatency, ser_latency);
+  wr(RegRefInterval, 100_000);
+  wr(RegPpsWidth, 50);
+  wait_cycles(200);
+  calibrate();
+  wait_cycles(300_000);
+
+  // Step close to the seconds boundary, then across it forward and back
+  read_time(now, c_now);
+  do_step(1_000_000_000 - 40_000 - longint'(now >>> 32), l, h);
+  lo.push_back(l);
+  hi.push_back(h);
+  wait_cycles(10_000);
+  do_step(40_000, l, h);
+  lo.push_back(l);
+  hi.push_back(h);
+  rd(RegTimeSecLo, sec_lo);
+  check(sec_lo == 1, $sformatf("seconds %0d after the forward step across the boundary", sec_lo));
+  wait_cycles(2_000);
+  do_step(-30_000, l, h);
+  lo.push_back(l);
+  hi.push_back(h);
+  rd(RegTimeSecLo, sec_lo);
+  check(sec_lo == 0, $sformatf("seconds %0d after the backward step across the boundary", sec_lo));
+  wait_cycles(30_000);
+  rd(RegTimeSecLo, sec_lo);
+  check(sec_lo == 1, $sformatf("seconds %0d after the rollover", sec_lo));
+
+  // Every edge within one bin prior its boundary, width kept
+  check(pps_dec.rise_cycle.size() >= 4, $sformatf("only %0d PPS edges", pps_dec.rise_cycle.size()));
+  for (int e = 0; e < pps_dec.rise_cycle.size(); e++) begin
+    tfix_t pin = pin_time(pps_dec.rise_cycle[e], pps_dec.rise_bin[e], ser_latency);
+    tfix_t boundary = ((pin + interval - 1) / interval) * interval;
+    tfix_t early = boundary - pin;
+    bit ambiguous = 0;
+    foreach (lo[s]) if (pps_dec.rise_cycle[e] > lo[s] && pps_dec.rise_cycle[e] <= hi[s]) ambiguous = 1;
+    if (ambiguous) continue;
+    check(early >= 0 && early < time_model.bin() + 1,
+          $sformatf("PPS edge %0d at %s is %s prior boundary %s", e, tfix_str(pin),
+                    tfix_str(early), tfix_str(boundary)));
+    if (e < pps_dec.width_bins.size()) begin
+      check(pps_dec.width_bins[e] == 50, $sformatf("PPS width %0d bins", pps_dec.width_bins[e]));
+    end
+  end
+
+  // The one-second boundary is marked after the backward step, once
+  begin
+    int at_second = 0;
+    for (int e = 0; e < pps_dec.rise_cycle.size(); e++) begin
+      tfix_t pin = pin_time(pps_dec.rise_cycle[e], pps_dec.rise_bin[e], ser_latency);
+      if (pin > SecUnit - interval / 2 && pin <= SecUnit) at_second++;
+    end
+    check(at_second == 1, $sformatf("one-second boundary marked %0d times", at_second));
+  end
+endtask
+
+// Reference timestamps, glitch filter and the DAC frame
+task automatic test_ref_dac();
+  tfix_t expected;
+  logic [31:0] lo, hi, ns, frac, count_before, count_after;
+  bit glitch_irq;
+  int widths[4] = '{100, 8, 7, 3};
+  wr(RegDesLatency, 7);
+  wr(RegGlitchMin, 8);
+  wait_cycles(200);
+  calibrate();
+  foreach (widths[w]) begin
+    longint position = 8 * (cycle + 40) + $urandom_range(0, 7);
+    longint edge_cycle = position / 8;
+    int edge_bin = int'(position % 8);
+    rd(RegCntGlitch, count_before);
+    clear_irq();
+    ref_src.add(position, widths[w]);
+    wait_cycles(200);
+    rd(RegRefTsSecLo, lo);
+    rd(RegRefTsSecHi, hi);
+    rd(RegRefTsNs, ns);
+    rd(RegRefTsFrac, frac);
+    rd(RegCntGlitch, count_after);
+    irq_bit(IrqGlitch, glitch_irq);
+    expected = time_model.at(edge_cycle) + tfix_t'(edge_bin - 7) * time_model.bin();
+    if (widths[w] >= 8) begin
+      check(tfix_from({hi[15:0], lo}, ns[29:0], frac) == expected,
+            $sformatf("reference width %0d: timestamp %s, expected %s", widths[w],
+                      tfix_str(tfix_from({hi[15:0], lo}, ns[29:0], frac)), tfix_str(expected)));
+      check(count_after == count_before, "glitch counted for an accepted pulse");
+    end else begin
+      check(count_after == count_before + 1 && glitch_irq,
+            $sformatf("reference width %0d not counted as a glitch", widths[w]));
+      check(tfix_from({hi[15:0], lo}, ns[29:0], frac) != expected, "glitch stored a timestamp");
+    end
+    wait_cycles(500);
+  end
+
+  // Send a DAC word by hand
+  wr(RegDacDiv, 2);
+  wr(RegServoCtrl, 32'h2);
+  wr(RegDacWord, 32'hA5C3E);
+  wait_cycles(400);
+  check(dac_dec.frames.size() == 1, $sformatf("%0d DAC frames", dac_dec.frames.size()));
+  if (dac_dec.frames.size() == 1) begin
+    check(dac_dec.frame_bits[0] == 24 && dac_dec.frames[0] == 24'h0A5C3E,
+          $sformatf("DAC frame 0x%06h with %0d bits", dac_dec.frames[0], dac_dec.frame_bits[0]));
+  end
+  foreach (dac_dec.half_periods[i]) begin
+    if (i < dac_dec.half_periods.size() - 1) begin
+      check(dac_dec.half_periods[i] == 3,
+            $sformatf("DAC half period %0d cycles", dac_dec.half_periods[i]));
+    end
+  end
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "launch_grid": test_launch_grid();
+    "period_change": test_period_change();
+    "launch_steps": test_launch_steps();
+    "launch_fullwindow": test_launch_fullwindow();
+    "arm_newset": test_arm_newset();
+    "apply_checks": test_apply_checks();
+    "pps_time": test_pps_time();
+    "ref_dac": test_ref_dac();
+    default: begin
+      $display("TEST FAILED: unknown test %s", name);
+      errors++;
+    end
+  endcase
+endtask
