@@ -1,74 +1,41 @@
 #!/usr/bin/env bash
 # Draw mutant lines once and append them to the mutant table
 #
-# Usage: mutant_draw.sh COUNT TABLE. Half the lines are drawn from control
-# logic (conditions, state, handshakes) and half from the datapath. Each line
-# gets the first operator of the fixed list below that it contains. Rows are
-# only ever appended.
+# Usage: mutant_draw.sh COUNT TABLE. Half the lines are drawn with shuf from
+# control logic (conditions, state, handshakes) and half from the datapath.
+# Each line gets the first operator of the fixed list in mutant_apply.py that
+# it contains outside a non-blocking assignment arrow. Rows are only appended.
 set -euo pipefail
 count=${1:-30}
 table=${2:-dv/mutants.tsv}
-seed_file=$(mktemp)
-trap 'rm -f "$seed_file"' EXIT
-yes jackdaw-das-mutants | head -c 65536 > "$seed_file"
+here=$(dirname "$0")
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+head -c 65536 < <(yes jackdaw-das-mutants) > "$work/seed"
 
-# Fixed operator list, tried in order: old and new text
-operators=(
-  "==|!="
-  "!=|=="
-  "&&|||"
-  "|||&&"
-  ">=|>"
-  "<=|<"
-  " + | - "
-  " - | + "
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  "<<|>>"
-  "~|"
-)
+# List the RTL files of the units, without packages, wrappers and tables
+grep -v '^#' rtl/jd_top.f \
+  | grep -v -e jd_pkg -e _pkg.sv -e jd_top.sv -e jd_ram_sp -e jd_rst_sync -e jd_dc_sine_table \
+  > "$work/files"
 
-units=$(grep -o 'rtl/jd_[a-z_]*\.sv' rtl/jd_top.f | grep -v -e jd_pkg -e jd_top -e jd_ram_sp -e jd_rst_sync)
-candidates=$(mktemp)
-trap 'rm -f "$seed_file" "$candidates"' EXIT
-
-# List every line inside a module body that one operator can change
-for file in $units $(ls rtl/jd_*_*.sv 2>/dev/null | grep -v -e jd_ram_sp -e jd_rst_sync -e jd_dc_sine_table); do
+# Keep executable lines that one operator of the list can change
+while read -r file; do
   awk -v f="$file" '
     /^[[:space:]]*\/\// { next }
-    /assert|assume|cover|\$error|\$display|localparam|parameter|import|`/ { next }
-    /always_ff|always_comb|assign|<=|=/ { body = 1 }
-    body && /(==|!=|&&|\|\||>=|<=| \+ | - |1.b1|1.b0|<<|~)/ {
-      kind = ($0 ~ /(if|case|valid|ready|state|_q <=.*\?|==|!=|&&|\|\|)/) ? "control" : "data"
+    /assert|assume|cover|\$error|\$display|localparam|parameter|typedef|import|`|^[[:space:]]*(input|output|logic|for|end|begin)/ { next }
+    /(==|!=|&&|\|\||>=| <= .*[<>=]| < | > | \+ | - |1.b1|1.b0|<<|>>|~|!)/ {
+      kind = ($0 ~ /(if |if\(|case|valid|ready|state|busy|pending|==|!=|&&|\|\|)/) ? "control" : "data"
       printf "%s\t%d\t%s\n", kind, FNR, f
     }' "$file"
-done | sort -u > "$candidates"
+done < "$work/files" | sort -u > "$work/candidates"
 
 half=$((count / 2))
 {
-  grep '^control' "$candidates" | shuf -n "$half" --random-source="$seed_file"
-  grep '^data' "$candidates" | shuf -n "$((count - half))" --random-source="$seed_file"
-} | while IFS=$'\t' read -r kind line file; do
-  text=$(sed -n "${line}p" "$file")
-  for op in "${operators[@]}"; do
-    old=${op%%|*}
-    new=${op#*|}
-    [ "$op" = "|||&&" ] && { old="||"; new="&&"; }
-    [ "$op" = "&&|||" ] && { old="&&"; new="||"; }
-    if [[ "$text" == *"$old"* ]]; then
-      mutated=${text/"$old"/"$new"}
-      printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$file" "$line" "$kind" "$(echo "$text" | sed 's/^ *//')" \
-        "$(echo "$mutated" | sed 's/^ *//')" "TBD"
-      break
-    fi
-  done
-done > "$table.new"
+  grep '^control' "$work/candidates" | shuf -n "$half" --random-source="$work/seed" || true
+  grep '^data' "$work/candidates" | shuf -n "$((count - half))" --random-source="$work/seed" || true
+} > "$work/drawn"
 
 [ -f "$table" ] || printf 'id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
-next=$(($(grep -c -v '^id' "$table") + 1))
-while IFS= read -r row; do
-  printf 'M%02d\t%s\n' "$next" "$row" >> "$table"
-  next=$((next + 1))
-done < "$table.new"
-rm -f "$table.new"
-echo "mutant_draw: $(grep -c -v '^id' "$table") rows in $table"
+next=$(( $(grep -c -v '^id' "$table" || true) + 1 ))
+python3 "$here/mutant_apply.py" draw "$work/drawn" "$next" >> "$table"
+echo "mutant_draw: $(grep -c -v '^id' "$table" || true) rows in $table"

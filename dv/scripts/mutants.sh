@@ -18,15 +18,13 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
-  local text
-  text=$(sed -n "${line}p" "$copy/$file")
-  if [[ "$text" != *"$old"* ]]; then
+  if ! python3 dv/scripts/mutant_apply.py apply "$copy/$file" "$line" "$old" "$new" > "$out/$id.apply.log"; then
     echo "$id ERROR line gone ($file:$line)" > "$out/$id.result"
     return
   fi
-  OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
-    'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
-  if ! make -C "$copy" --no-print-directory BUILD=build "build/sim/$(make -C "$copy" -s --no-print-directory print-build-$test)/V$(make -C "$copy" -s --no-print-directory print-build-$test)" > "$out/$id.build.log" 2>&1; then
+  local build
+  build=$(make -C "$copy" -s --no-print-directory "print-build-$test")
+  if ! make -C "$copy" --no-print-directory BUILD=build "build/sim/$build/V$build" > "$out/$id.build.log" 2>&1; then
     echo "$id ERROR build failed" > "$out/$id.result"
     return
   fi
@@ -35,7 +33,7 @@ run_one() {
   status=$(cat "$copy/build/runs/$test.result" 2>/dev/null || echo MISSING)
   case $status in
     FAIL)
-      if grep -q "timeout\|Terminated" "$copy/build/runs/$test.log" && ! grep -q "watchdog" "$copy/build/runs/$test.log"; then
+      if grep -q "wall-clock time-out" "$copy/build/runs/$test.log"; then
         echo "$id ERROR wall-clock time-out" > "$out/$id.result"
       else
         echo "$id KILLED by $test" > "$out/$id.result"

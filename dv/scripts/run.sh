@@ -11,6 +11,7 @@ else
   # shellcheck disable=SC2086
   timeout 1500 "$bin" +verilator+rand+reset+2 +verilator+seed+7 $args +dump_dir=$dir/$name > "$log" 2>&1
   rc=$?
+  [ $rc -eq 124 ] && echo "run.sh: wall-clock time-out" >> "$log"
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q -E "^(TEST FAILED|%Error|%Fatal)" "$log"; then
     status=PASS
   fi
