@@ -1,0 +1,31 @@
+[tasks]
+bounds
+sanity_reads
+sanity_writes
+
+[options]
+mode bmc
+depth 120
+multiclock off
+sanity_reads: expect fail
+sanity_writes: expect fail
+
+[engines]
+smtbmc yices
+
+[script]
+bounds: read_slang --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal.sv
+sanity_reads: read_slang -D SANITY_READS --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal.sv
+sanity_writes: read_slang -D SANITY_WRITES --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal.sv
+prep -top jd_stream_formal
+
+[files]
+../../rtl/sim/fakeram7_256x256.sv
+../../rtl/sim/fakeram_256x64.sv
+../../rtl/jd_pkg.sv
+../../rtl/jd_ram_sp.sv
+../../rtl/jd_stream_fail_map.sv
+../../rtl/jd_stream_read.sv
+../../rtl/jd_stream_write.sv
+../../rtl/jd_state_streamer.sv
+jd_stream_formal.sv
