@@ -211,7 +211,7 @@ Commanded time step at a launch                See the timing section: the step 
 Counter read while it increments               Returns the count before the increment
 Counter clear with an increment                Counter reads 1 afterwards
 IRQ clear with a new event of the same bit     Bit stays set
-Coefficient write and a tap load               Refused with PSLVERR while ENABLE is set and the set belongs to the last launched or the next pulse
+Coefficient write and a tap load               Refused with PSLVERR while ENABLE is set or STATUS.IDLE is 0 and the set belongs to the last launched or the next pulse
 CMD.STEP right behind another CMD.STEP          The second is refused with PSLVERR
 ARM while an ARM is being answered              The second is refused with PSLVERR
 Record write and read of one burst             Reads of a burst for pulse n+1 wait for pulse n's write of that burst, see the state streamer section

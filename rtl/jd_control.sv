@@ -65,6 +65,7 @@ module jd_control (
   logic write_en;
   reg_addr_t addr_q;
   reg_data_t rdata_q;
+  logic [NumCounters-1:0] counter_read_q;
   logic error_q;
   logic write_ok_q;
   logic arm_refuse_q;
@@ -91,14 +92,20 @@ module jd_control (
   logic dac_write_q;
 
   // Setup decode
+  logic [NumFixed-1:0] fixed_hit;
+  logic [NumRw-1:0] rw_hit;
+  logic [NumCounters-1:0] counter_hit;
+  reg_data_t [NumFixed-1:0] fixed_data;
   reg_data_t read_data;
   logic read_hit;
+  logic shadow_hit;
   logic write_error;
   logic arm_refuse;
   logic step_busy;
   logic coef_set_in_use;
   logic [4:0] cmd_bits;
-  logic [NumCounters-1:0][CountWidth-1:0] count_next;
+  logic [NumCounters-1:0][CountWidth-1:0] count;
+  reg_data_t count_data;
 
   // Access actions
   reg_data_t byte_mask;
@@ -148,63 +155,65 @@ module jd_control (
   // Keep command bits of strobed lanes only
   assign cmd_bits = pstrb_i[0] ? pwdata_i[4:0] : '0;
 
-  // Decode the read data and the errors in the setup cycle
+  // Decode the address one-hot in the setup cycle
+  always_comb begin
+    for (int unsigned i = 0; i < NumFixed; i++) begin
+      fixed_hit[i] = paddr_i == FixedAddr[i];
+    end
+    for (int unsigned i = 0; i < NumRw; i++) begin
+      rw_hit[i] = paddr_i == RwTable[i].addr;
+    end
+    for (int unsigned i = 0; i < NumCounters; i++) begin
+      counter_hit[i] = paddr_i == AddrCounterBase + reg_addr_t'(4 * i);
+    end
+  end
+
+  assign read_hit = |fixed_hit || |rw_hit || |counter_hit;
+
+  // Gather the registers outside the read-write table
+  always_comb begin
+    fixed_data = '0;
+    fixed_data[RdId] = IdValue;
+    fixed_data[RdVersion] = VersionValue;
+    fixed_data[RdStatus][0] = idle_q;
+    fixed_data[RdStatus][1] = rw_q[RwCtrl][0];
+    fixed_data[RdStatus][2] = sched_status_i.armed;
+    fixed_data[RdStatus][3] = apply_pending;
+    fixed_data[RdStatus][4] = servo_status_i.locked;
+    fixed_data[RdStatus][5] = servo_status_i.holdover;
+    fixed_data[RdStatus][6] = servo_status_i.ref_lost;
+    fixed_data[RdStatus][7] = cap_status_i.tp_lock_x;
+    fixed_data[RdStatus][8] = cap_status_i.tp_lock_y;
+    fixed_data[RdStatus][9] = active_mf_set;
+    fixed_data[RdStatus][10] = step_busy;
+    fixed_data[RdStatus][11] = servo_status_i.dac_busy;
+    fixed_data[RdIrqStatus] = 32'(irq_status_q);
+    fixed_data[RdApplyStatus] = 32'(apply_status);
+    fixed_data[RdPulseIndexLo] = sched_status_i.pulse_index[31:0];
+    fixed_data[RdPulseIndexHi] = 32'(sched_status_i.pulse_index[47:32]);
+    fixed_data[RdTimeSecLo] = time_i.sec[31:0];
+    fixed_data[RdTimeSecHi] = 32'(time_latch_q.sec[SecWidth-1:32]);
+    fixed_data[RdTimeNs] = 32'(time_latch_q.ns);
+    fixed_data[RdTimeFrac] = time_latch_q.frac;
+    fixed_data[RdRefTsSecLo] = servo_status_i.ref_ts.sec[31:0];
+    fixed_data[RdRefTsSecHi] = 32'(ref_ts_latch_q.sec[SecWidth-1:32]);
+    fixed_data[RdRefTsNs] = 32'(ref_ts_latch_q.ns);
+    fixed_data[RdRefTsFrac] = ref_ts_latch_q.frac;
+    fixed_data[RdPhaseErr] = unsigned'(servo_status_i.phase_err);
+    fixed_data[RdDacAvg] = 32'(servo_status_i.dac_avg);
+    fixed_data[RdTpErrX] = cap_status_i.tp_err_x;
+    fixed_data[RdTpErrY] = cap_status_i.tp_err_y;
+    fixed_data[RdCoefAddr] = 32'(coef_addr_q);
+  end
+
+  // Select the read data with an AND-OR tree
   always_comb begin
     read_data = '0;
-    read_hit  = 1'b1;
-    case (paddr_i)
-      AddrId: read_data = IdValue;
-      AddrVersion: read_data = VersionValue;
-      AddrCmd: read_data = '0;
-      AddrStatus: begin
-        read_data[0]  = idle_q;
-        read_data[1]  = rw_q[RwCtrl][0];
-        read_data[2]  = sched_status_i.armed;
-        read_data[3]  = apply_pending;
-        read_data[4]  = servo_status_i.locked;
-        read_data[5]  = servo_status_i.holdover;
-        read_data[6]  = servo_status_i.ref_lost;
-        read_data[7]  = cap_status_i.tp_lock_x;
-        read_data[8]  = cap_status_i.tp_lock_y;
-        read_data[9]  = active_mf_set;
-        read_data[10] = step_busy;
-        read_data[11] = servo_status_i.dac_busy;
-      end
-      AddrIrqStatus: read_data = 32'(irq_status_q);
-      AddrApplyStatus: read_data = 32'(apply_status);
-      AddrPulseIndexLo: read_data = sched_status_i.pulse_index[31:0];
-      AddrPulseIndexHi: read_data = 32'(sched_status_i.pulse_index[47:32]);
-      AddrTimeSecLo: read_data = time_i.sec[31:0];
-      AddrTimeSecHi: read_data = 32'(time_latch_q.sec[SecWidth-1:32]);
-      AddrTimeNs: read_data = 32'(time_latch_q.ns);
-      AddrTimeFrac: read_data = time_latch_q.frac;
-      AddrRefTsSecLo: read_data = servo_status_i.ref_ts.sec[31:0];
-      AddrRefTsSecHi: read_data = 32'(ref_ts_latch_q.sec[SecWidth-1:32]);
-      AddrRefTsNs: read_data = 32'(ref_ts_latch_q.ns);
-      AddrRefTsFrac: read_data = ref_ts_latch_q.frac;
-      AddrPhaseErr: read_data = unsigned'(servo_status_i.phase_err);
-      AddrDacAvg: read_data = 32'(servo_status_i.dac_avg);
-      AddrTpErrX: read_data = cap_status_i.tp_err_x;
-      AddrTpErrY: read_data = cap_status_i.tp_err_y;
-      AddrCoefAddr: read_data = 32'(coef_addr_q);
-      AddrCoefData: read_data = '0;
-      default: read_hit = 1'b0;
-    endcase
-
-    // Plain read-write registers
-    for (int unsigned i = 0; i < NumRw; i++) begin
-      if (paddr_i == RwTable[i].addr) begin
-        read_data = rw_q[i];
-        read_hit  = 1'b1;
-      end
+    for (int unsigned i = 0; i < NumFixed; i++) begin
+      read_data = read_data | (fixed_data[i] & {ApbDataWidth{fixed_hit[i]}});
     end
-
-    // Counters return the count that the access cycle will see
-    for (int unsigned i = 0; i < NumCounters; i++) begin
-      if (paddr_i == AddrCounterBase + reg_addr_t'(4 * i)) begin
-        read_data = count_next[i];
-        read_hit  = 1'b1;
-      end
+    for (int unsigned i = 0; i < NumRw; i++) begin
+      read_data = read_data | (rw_q[i] & {ApbDataWidth{rw_hit[i]}});
     end
   end
 
@@ -216,47 +225,55 @@ module jd_control (
   // only one cycle after the request.
   assign step_busy = step_busy_i || step_q;
 
-  // Protect the sets of the last launched pulse and of the next pulse while enabled
-  assign coef_set_in_use = rw_q[RwCtrl][0] && (coef_addr_q[CoefIndexWidth] == active_mf_set
+  // Protect the sets of the last launched pulse and of the next pulse until the drain is over
+  assign coef_set_in_use = (rw_q[RwCtrl][0] || !idle_q)
+      && (coef_addr_q[CoefIndexWidth] == active_mf_set
       || (launched_valid_q && coef_addr_q[CoefIndexWidth] == launched_set_q));
 
   // Find writes that must be refused
   always_comb begin
-    write_error = 1'b0;
-    case (paddr_i)
-      AddrId, AddrVersion, AddrStatus, AddrApplyStatus, AddrPulseIndexLo, AddrPulseIndexHi,
-      AddrTimeSecLo, AddrTimeSecHi, AddrTimeNs, AddrTimeFrac, AddrRefTsSecLo, AddrRefTsSecHi,
-      AddrRefTsNs, AddrRefTsFrac, AddrPhaseErr, AddrDacAvg, AddrTpErrX, AddrTpErrY:
-      write_error = 1'b1;
-      AddrCmd: write_error = arm_refuse || (cmd_bits[CmdStep] && step_busy);
-      AddrCoefData: write_error = apply_pending || coef_set_in_use;
-      default: begin
-        if (paddr_i >= AddrShadowFirst && paddr_i <= AddrShadowLast) begin
-          write_error = apply_pending;
-        end
-      end
-    endcase
+    shadow_hit = 1'b0;
+    for (int unsigned i = 0; i < NumRw; i++) begin
+      shadow_hit = shadow_hit || (rw_hit[i] && RwTable[i].shadow);
+    end
   end
+
+  assign write_error = |(fixed_hit & ~FixedWritable)
+      || (fixed_hit[RdCmd] && (arm_refuse || (cmd_bits[CmdStep] && step_busy)))
+      || (fixed_hit[RdCoefData] && (apply_pending || coef_set_in_use))
+      || (shadow_hit && apply_pending);
 
   // Register the setup decode for the access cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       addr_q <= '0;
       rdata_q <= '0;
+      counter_read_q <= '0;
       error_q <= 1'b0;
       write_ok_q <= 1'b0;
       arm_refuse_q <= 1'b0;
     end else if (capture) begin
       addr_q <= paddr_i;
-      rdata_q <= pwrite_i || !read_hit ? '0 : read_data;
+      rdata_q <= pwrite_i ? '0 : read_data;
+      counter_read_q <= pwrite_i ? '0 : counter_hit;
       error_q <= !read_hit || (pwrite_i && write_error);
       write_ok_q <= read_hit && !write_error;
-      arm_refuse_q <= pwrite_i && paddr_i == AddrCmd && arm_refuse;
+      arm_refuse_q <= pwrite_i && fixed_hit[RdCmd] && arm_refuse;
+    end
+  end
+
+  // Read a counter in the access cycle from its register, through a select registered in the
+  // setup cycle. This is the count at the start of the access cycle, and it keeps the counters'
+  // incrementers out of the address decode.
+  always_comb begin
+    count_data = '0;
+    for (int unsigned i = 0; i < NumCounters; i++) begin
+      count_data = count_data | (count[i] & {CountWidth{counter_read_q[i]}});
     end
   end
 
   assign pready_o  = ready_q;
-  assign prdata_o  = rdata_q;
+  assign prdata_o  = rdata_q | count_data;
   assign pslverr_o = error_q;
 
   // Latch the wide time values on a read of their low word
@@ -265,8 +282,8 @@ module jd_control (
       time_latch_q   <= '0;
       ref_ts_latch_q <= '0;
     end else if (capture && !pwrite_i) begin
-      if (paddr_i == AddrTimeSecLo) time_latch_q <= time_i;
-      if (paddr_i == AddrRefTsSecLo) ref_ts_latch_q <= servo_status_i.ref_ts;
+      if (fixed_hit[RdTimeSecLo]) time_latch_q <= time_i;
+      if (fixed_hit[RdRefTsSecLo]) ref_ts_latch_q <= servo_status_i.ref_ts;
     end
   end
 
@@ -441,11 +458,11 @@ module jd_control (
       .Count(NumCounters),
       .Width(CountWidth)
   ) u_counters (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .event_i(counter_event),
       .clear_i(counter_clear),
-      .count_next_o(count_next)
+      .count_o(count)
   );
 
   // Map events onto interrupt sources
@@ -501,7 +518,10 @@ module jd_control (
     end
   end
 
-  assign idle_d = idle_now && idle_count_d == IdleCountWidth'(IdleHoldCycles);
+  // Hold IDLE at 1 outside a drain. The units leave reset busy for a few cycles, and nothing can
+  // be in flight before ENABLE has been set.
+  assign idle_d = !rw_q[RwCtrl][0]
+      && (!drain_q || (idle_now && idle_count_d == IdleCountWidth'(IdleHoldCycles)));
 
   // Start from a full count, because reset empties the sample path
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,6 +621,7 @@ module jd_control (
   `JD_CTRL_ASSERT(a_arm_answered, arm_wait_q |-> ##[0:ArmAnswerCycles] !arm_wait_q)
   `JD_CTRL_ASSERT(a_idle_held, !idle_q ##1 idle_q |-> idle_count_q == IdleCountWidth'(IdleHoldCycles))
   `JD_CTRL_ASSERT(a_idle_disabled, idle_q |-> !$past(enable_o))
+  `JD_CTRL_ASSERT(a_idle_outside_drain, !enable_o && !drain_q |=> idle_q)
 
   `undef JD_CTRL_ASSERT
 

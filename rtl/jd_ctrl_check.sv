@@ -21,8 +21,9 @@ module jd_ctrl_check
   localparam int unsigned WinScaledWidth = WinSumWidth + 4;
   localparam int unsigned CompareWidth = PeriodNsWidth + 4;
   localparam int unsigned HalfWidth = LenWidth / 2;
-  localparam int unsigned PartialWidth = LenWidth + HalfWidth;
-  localparam int unsigned ProductWidth = PartialWidth + HalfWidth + 1;
+  localparam int unsigned PartialWidth = 2 * HalfWidth;
+  localparam int unsigned ProductWidth = LenWidth + HalfWidth + 1;
+  localparam int unsigned LimitWidth = LenWidth + 2;
 
   // Stage 1 registers
   logic period_bad_q1;
@@ -31,7 +32,11 @@ module jd_ctrl_check
   logic [WinSumWidth-1:0] win_sum_q1;
   logic [PeriodNsWidth-1:0] period_ns_q1;
   logic trace_zero_q1;
-  logic [LenWidth-1:0] count_less_q1;
+  logic [PartialWidth-1:0] part_ll_q1;
+  logic [PartialWidth-1:0] part_lh_q1;
+  logic [PartialWidth-1:0] part_hl_q1;
+  logic high_one_q1;
+  logic high_many_q1;
   len_t stride_q1;
   logic signed [LenWidth:0] room_q1;
   logic reinit_q1;
@@ -44,11 +49,8 @@ module jd_ctrl_check
   logic [WinScaledWidth-1:0] win_scaled_q2;
   logic [PeriodNsWidth-1:0] period_ns_q2;
   logic trace_bad_q2;
-  logic [2*HalfWidth-1:0] part_ll_q2;
-  logic [2*HalfWidth-1:0] part_lh_q2;
-  logic [2*HalfWidth-1:0] part_hl_q2;
-  logic part_hh_q2;
-  logic signed [LenWidth:0] room_q2;
+  logic [ProductWidth-1:0] product_q2;
+  logic signed [LimitWidth-1:0] limit_q2;
   logic reinit_q2;
   logic hp_reset_q2;
 
@@ -60,7 +62,10 @@ module jd_ctrl_check
   logic [WinSumWidth-1:0] win_sum;
   logic range_bad;
   logic length_bad;
-  logic [ProductWidth-1:0] product;
+  logic [HalfWidth-1:0] count_low;
+  logic [HalfWidth-1:0] count_high;
+  logic [HalfWidth-1:0] stride_low;
+  logic [HalfWidth-1:0] stride_high;
 
   // Check field ranges
   always_comb begin
@@ -76,10 +81,18 @@ module jd_ctrl_check
   assign length_bad = cfg_i.win_length[4:0] != '0 || cfg_i.win_length == '0
       || cfg_i.win_length > len_t'(MaxBins);
 
-  // Sum the window extent in ADC samples
-  assign win_sum = WinSumWidth'(cfg_i.win_offset) + WinSumWidth'({cfg_i.win_length, 2'b00});
+  // Add one bin of margin by setting bit 0 of the length, which saves an adder. Every length
+  // that passes its own check has that bit clear, and any other length fails the window check.
+  assign win_sum = WinSumWidth'(cfg_i.win_offset)
+      + WinSumWidth'({cfg_i.win_length[LenWidth-1:1], 1'b1, 2'b00});
 
-  // Stage 1
+  // Split the selection count and stride into halves
+  assign count_low = cfg_i.trace_count[HalfWidth-1:0];
+  assign count_high = cfg_i.trace_count[LenWidth-1:HalfWidth];
+  assign stride_low = cfg_i.trace_stride[HalfWidth-1:0];
+  assign stride_high = cfg_i.trace_stride[LenWidth-1:HalfWidth];
+
+  // Stage 1: window extent, partial products of TRACE_COUNT times TRACE_STRIDE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_bad_q1 <= 1'b0;
@@ -88,7 +101,11 @@ module jd_ctrl_check
       win_sum_q1 <= '0;
       period_ns_q1 <= '0;
       trace_zero_q1 <= 1'b0;
-      count_less_q1 <= '0;
+      part_ll_q1 <= '0;
+      part_lh_q1 <= '0;
+      part_hl_q1 <= '0;
+      high_one_q1 <= 1'b0;
+      high_many_q1 <= 1'b0;
       stride_q1 <= '0;
       room_q1 <= '0;
       reinit_q1 <= 1'b0;
@@ -101,7 +118,12 @@ module jd_ctrl_check
       win_sum_q1 <= win_sum;
       period_ns_q1 <= cfg_i.period_ns;
       trace_zero_q1 <= cfg_i.trace_count == '0 || cfg_i.trace_stride == '0;
-      count_less_q1 <= cfg_i.trace_count - 1'b1;
+      part_ll_q1 <= count_low * stride_low;
+      part_lh_q1 <= count_low * stride_high;
+      part_hl_q1 <= count_high * stride_low;
+      high_one_q1 <= count_high == HalfWidth'(1) && stride_high == HalfWidth'(1);
+      high_many_q1 <= count_high != '0 && stride_high != '0
+          && !(count_high == HalfWidth'(1) && stride_high == HalfWidth'(1));
       stride_q1 <= cfg_i.trace_stride;
       room_q1 <= $signed({1'b0, cfg_i.win_length}) - $signed({1'b0, cfg_i.trace_start});
       reinit_q1 <= cfg_i.win_offset != last_cfg_i.win_offset
@@ -115,7 +137,9 @@ module jd_ctrl_check
     end
   end
 
-  // Stage 2: scale the window by 15 and form the partial products of the selection span
+  // Stage 2: scale the window by 15, sum the partial products, and move the selection bound to
+  // TRACE_COUNT·TRACE_STRIDE < WIN_LENGTH - TRACE_START + TRACE_STRIDE. A high-by-high product of
+  // 2 or more already exceeds any bound, and one of exactly 1 adds 2^18.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_bad_q2 <= 1'b0;
@@ -124,11 +148,8 @@ module jd_ctrl_check
       win_scaled_q2 <= '0;
       period_ns_q2 <= '0;
       trace_bad_q2 <= 1'b0;
-      part_ll_q2 <= '0;
-      part_lh_q2 <= '0;
-      part_hl_q2 <= '0;
-      part_hh_q2 <= 1'b0;
-      room_q2 <= '0;
+      product_q2 <= '0;
+      limit_q2 <= '0;
       reinit_q2 <= 1'b0;
       hp_reset_q2 <= 1'b0;
     end else begin
@@ -137,24 +158,18 @@ module jd_ctrl_check
       length_bad_q2 <= length_bad_q1;
       win_scaled_q2 <= {win_sum_q1, 4'b0000} - WinScaledWidth'(win_sum_q1);
       period_ns_q2 <= period_ns_q1;
-      trace_bad_q2 <= trace_zero_q1 || room_q1 <= 0;
-      part_ll_q2 <= count_less_q1[HalfWidth-1:0] * stride_q1[HalfWidth-1:0];
-      part_lh_q2 <= count_less_q1[HalfWidth-1:0] * stride_q1[LenWidth-1:HalfWidth];
-      part_hl_q2 <= count_less_q1[LenWidth-1:HalfWidth] * stride_q1[HalfWidth-1:0];
-      part_hh_q2 <= count_less_q1[LenWidth-1:HalfWidth] != '0
-          && stride_q1[LenWidth-1:HalfWidth] != '0;
-      room_q2 <= room_q1;
+      trace_bad_q2 <= trace_zero_q1 || high_many_q1;
+      product_q2 <= ProductWidth'(part_ll_q1)
+          + (ProductWidth'(part_lh_q1) << HalfWidth)
+          + (ProductWidth'(part_hl_q1) << HalfWidth)
+          + (ProductWidth'(high_one_q1) << (2 * HalfWidth));
+      limit_q2 <= LimitWidth'(room_q1) + $signed({2'b00, stride_q1});
       reinit_q2 <= reinit_q1;
       hp_reset_q2 <= hp_reset_q1;
     end
   end
 
-  // Sum the partial products; the high by high term alone already exceeds any window
-  assign product = ProductWidth'(part_ll_q2)
-      + (ProductWidth'(part_lh_q2) << HalfWidth)
-      + (ProductWidth'(part_hl_q2) << HalfWidth);
-
-  // Stage 3
+  // Stage 3: compare
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reason_q3   <= '0;
@@ -164,7 +179,8 @@ module jd_ctrl_check
       reason_q3.period <= period_bad_q2;
       reason_q3.range <= range_bad_q2;
       reason_q3.window <= length_bad_q2 || CompareWidth'(win_scaled_q2) > {period_ns_q2, 4'b0000};
-      reason_q3.trace <= trace_bad_q2 || part_hh_q2 || product >= ProductWidth'(unsigned'(room_q2));
+      reason_q3.trace <= trace_bad_q2 || limit_q2 < 0
+          || product_q2 >= ProductWidth'(unsigned'(limit_q2));
       reinit_q3 <= reinit_q2;
       hp_reset_q3 <= hp_reset_q2;
     end

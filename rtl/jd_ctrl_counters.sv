@@ -10,7 +10,7 @@ module jd_ctrl_counters #(
     input  logic                        rst_ni,
     input  logic [Count-1:0]            event_i,
     input  logic [Count-1:0]            clear_i,
-    output logic [Count-1:0][Width-1:0] count_next_o
+    output logic [Count-1:0][Width-1:0] count_o
 );
 
 `ifndef SYNTHESIS
@@ -45,7 +45,7 @@ module jd_ctrl_counters #(
     end
   end
 
-  assign count_next_o = count_d;
+  assign count_o = count_q;
 
   // Check saturation and clearing
   for (genvar i = 0; i < Count; i++) begin : g_check

@@ -92,6 +92,63 @@ package jd_ctrl_pkg;
   localparam reg_data_t IdValue = 32'h4A44_4153;
   localparam reg_data_t VersionValue = 32'h0001_0000;
 
+  // Registers read outside the read-write table
+  typedef enum logic [4:0] {
+    RdId = 5'd0,
+    RdVersion = 5'd1,
+    RdCmd = 5'd2,
+    RdStatus = 5'd3,
+    RdIrqStatus = 5'd4,
+    RdApplyStatus = 5'd5,
+    RdPulseIndexLo = 5'd6,
+    RdPulseIndexHi = 5'd7,
+    RdTimeSecLo = 5'd8,
+    RdTimeSecHi = 5'd9,
+    RdTimeNs = 5'd10,
+    RdTimeFrac = 5'd11,
+    RdRefTsSecLo = 5'd12,
+    RdRefTsSecHi = 5'd13,
+    RdRefTsNs = 5'd14,
+    RdRefTsFrac = 5'd15,
+    RdPhaseErr = 5'd16,
+    RdDacAvg = 5'd17,
+    RdTpErrX = 5'd18,
+    RdTpErrY = 5'd19,
+    RdCoefAddr = 5'd20,
+    RdCoefData = 5'd21
+  } fixed_reg_e;
+
+  localparam int unsigned NumFixed = 22;
+
+  localparam reg_addr_t FixedAddr[NumFixed] = '{
+      AddrId,
+      AddrVersion,
+      AddrCmd,
+      AddrStatus,
+      AddrIrqStatus,
+      AddrApplyStatus,
+      AddrPulseIndexLo,
+      AddrPulseIndexHi,
+      AddrTimeSecLo,
+      AddrTimeSecHi,
+      AddrTimeNs,
+      AddrTimeFrac,
+      AddrRefTsSecLo,
+      AddrRefTsSecHi,
+      AddrRefTsNs,
+      AddrRefTsFrac,
+      AddrPhaseErr,
+      AddrDacAvg,
+      AddrTpErrX,
+      AddrTpErrY,
+      AddrCoefAddr,
+      AddrCoefData
+  };
+
+  // The ones that accept writes, all others are read only
+  localparam logic [NumFixed-1:0] FixedWritable = NumFixed'(
+      (1 << RdCmd) | (1 << RdIrqStatus) | (1 << RdCoefAddr) | (1 << RdCoefData));
+
   // Command bits
   localparam int unsigned CmdApply = 0;
   localparam int unsigned CmdArm = 1;
@@ -100,7 +157,7 @@ package jd_ctrl_pkg;
   localparam int unsigned CmdTpClear = 4;
 
   // Shadow reset values
-  localparam logic [jd_pkg::PeriodNsWidth-1:0] PeriodNsReset = 24'd491_520;
+  localparam logic [jd_pkg::PeriodNsWidth-1:0] PeriodNsReset = 24'd491_524;
   localparam jd_pkg::len_t WinLengthReset = 18'd131_072;
   localparam logic [31:0] NcoIncReset = 32'h3000_0000;
   localparam logic [8:0] GaugeReset = 9'd1;

@@ -21,13 +21,15 @@ The plain read-write registers (46 of them) are one array of 32-bit words, descr
 APB front end
 -------------
 
-Every transfer takes exactly two cycles, a setup cycle and an access cycle, with ``pready_o`` high. In the setup cycle the unit decodes ``paddr_i``, forms the read data and decides PSLVERR and whether a write is allowed. All three are registered, so ``prdata_o`` and ``pslverr_o`` come straight from flip-flops in the access cycle. A write takes effect at the end of the access cycle, using the decision registered in the setup cycle and the data and strobes present in the access cycle.
+Every transfer takes exactly two cycles, a setup cycle and an access cycle, with ``pready_o`` high. In the setup cycle the unit decodes ``paddr_i`` into one-hot hit vectors (one bit per register and per counter), forms the read data with an AND-OR tree and decides PSLVERR and whether a write is allowed. No address compare depends on another, so the decode is a single compare followed by the tree. The read data, PSLVERR and the write decision are registered, so ``pslverr_o`` comes straight from a flip-flop in the access cycle. A write takes effect at the end of the access cycle, using the decision registered in the setup cycle and the data and strobes present in the access cycle.
+
+Counters are the exception on the read side. The setup cycle registers only the one-hot counter select, and in the access cycle ``prdata_o`` is the OR of the registered read data and the selected counter register. This keeps the counters' 32-bit incrementers out of the setup path, and it costs one AND-OR level of 18 inputs between flip-flops and ``prdata_o``.
 
 ``pready_o`` is low while the unit is in reset. Because the reset leaves the top through a two-stage synchronizer, an access started in the first cycle after ``rst_ni`` rises sees two wait states (measured by ``make run-regs_top``). While ``pready_o`` is low, the decode is repeated every cycle, so the access completes with the correct data once the unit leaves reset.
 
 Read values follow these rules.
 
-* A counter read returns the count as it will stand in the access cycle, so an increment in the setup cycle is included and one in the access cycle shows at the next read.
+* A counter read returns the counter register in the access cycle, which is the count at the start of that cycle. An increment in the setup cycle is included, and one in the access cycle shows at the next read.
 * A read of TIME_SEC_LO returns the seconds of the setup cycle and latches TIME_SEC_HI, TIME_NS and TIME_FRAC from the same cycle. REF_TS_SEC_LO latches the REF_TS registers in the same way.
 * STATUS, IRQ_STATUS and the unit status inputs are sampled in the setup cycle.
 
@@ -41,12 +43,14 @@ The checks of the register map run all the time on the shadow set, so a verdict 
 =====  ===================================================================================================
 Stage  Work
 =====  ===================================================================================================
-1      Period against 10,000 ns and ROUND_TRIP_NS, field ranges, window length, WIN_OFFSET + 4·WIN_LENGTH, TRACE_COUNT - 1, WIN_LENGTH - TRACE_START, comparison with the newest ring entry for the reinit and hp_reset flags
-2      Window extent times 15 (shift and subtract), four 9 x 9 partial products of (TRACE_COUNT - 1)·TRACE_STRIDE
-3      Window extent against 16·PERIOD_NS, sum of the partial products against WIN_LENGTH - TRACE_START, registered reason bits
+1      Period against 10,000 ns and ROUND_TRIP_NS, field ranges, window length, WIN_OFFSET + 4·WIN_LENGTH + 4, three 9 x 9 partial products of TRACE_COUNT·TRACE_STRIDE, WIN_LENGTH - TRACE_START, comparison with the newest ring entry for the reinit and hp_reset flags
+2      Window extent times 15 (shift and subtract), sum of the partial products, WIN_LENGTH - TRACE_START + TRACE_STRIDE
+3      Window extent against 16·PERIOD_NS, product against the selection bound, registered reason bits
 =====  ===================================================================================================
 
-When both high halves of TRACE_COUNT - 1 and TRACE_STRIDE are non-zero, the product is at least 2^18 and the set fails without the high partial product being formed.
+The one-bin margin of the window check costs no adder. It is added by setting bit 0 of WIN_LENGTH in the sum, which is exact for every length that passes the length check, and any other length fails the window check anyway.
+
+The selection check is rewritten as TRACE_COUNT·TRACE_STRIDE < WIN_LENGTH - TRACE_START + TRACE_STRIDE, which holds exactly when TRACE_START + (TRACE_COUNT - 1)·TRACE_STRIDE < WIN_LENGTH for a count of at least 1. This avoids a decrement in front of the multiply, so the partial products are formed in stage 1 and summed in stage 2, and stage 3 holds only the compare. The high-by-high partial product is not formed. When it would be 2 or more, the product is at least 2^19 and exceeds any bound, so the set fails. When it is exactly 1, 2^18 is added to the sum.
 
 A settle counter restarts at every shadow write and every ring write and counts up to 3. The verdict is current once the counter has reached 3. Because shadow writes are refused while APPLY is pending and every APB transfer takes two cycles, the set is stable at least two cycles before any launch that can capture it, and an assertion checks that the verdict is current at every capture.
 
@@ -102,7 +106,9 @@ Enable, drain and idle
 
 ``enable_o`` is CTRL.ENABLE. A write that clears ENABLE, and CMD.DISARM, send ``sched_cmd_o.disarm`` for one cycle in the next cycle.
 
-The idle condition is ENABLE low and the idle outputs of the capture, the streamer and the packer all high. The capture and the streamer can both be idle while the last bins are still in the downconverter, the demodulator and the gauge filter, and the packer opens its trace only when bin 0 reaches it. A 10-bit counter therefore counts consecutive cycles of the idle condition up to ``IdleHoldCycles`` (512, in jd_ctrl_pkg), and STATUS.IDLE is set in the cycle after it gets there. A drain flag is set while ENABLE is high and cleared when STATUS.IDLE rises. The counter restarts in every cycle in which the idle condition fails while ENABLE is high or the drain flag is set. It resets to its full value and is not restarted outside a drain, because nothing can be in flight then, so STATUS.IDLE reads 1 after reset without the hold. IRQ IDLE is set when STATUS.IDLE rises with the drain flag set, so it reports the end of a drain and not the units leaving reset.
+The idle condition is ENABLE low and the idle outputs of the capture, the streamer and the packer all high. The capture and the streamer can both be idle while the last bins are still in the downconverter, the demodulator and the gauge filter, and the packer opens its trace only when bin 0 reaches it. A 10-bit counter therefore counts consecutive cycles of the idle condition up to ``IdleHoldCycles`` (512, in jd_ctrl_pkg), and STATUS.IDLE is set in the cycle after it gets there. A drain flag is set while ENABLE is high and cleared when STATUS.IDLE rises. The counter restarts in every cycle in which the idle condition fails while ENABLE is high or the drain flag is set. It resets to its full value and is not restarted outside a drain.
+
+Outside a drain, with ENABLE low, STATUS.IDLE is held at 1 whatever the units report. Nothing can be in flight before the first ENABLE after reset or after a completed drain, and the streamer reports busy in the first cycle after reset, which would otherwise make a STATUS read in the first ready cycle return IDLE = 0. IRQ IDLE is set when STATUS.IDLE rises with the drain flag set, so it reports the end of a drain and not the units leaving reset.
 
 Counters and interrupts
 -----------------------
@@ -112,25 +118,25 @@ Each counter adds one per cycle in which its event strobe is high and stops at 0
 Coefficients
 ------------
 
-A COEF_DATA write sends one ``coef_wr_o`` beat in the next cycle, carrying the set, phase and tap of COEF_ADDR, and then increments COEF_ADDR[8:0], which wraps within the set. STATUS.ACTIVE_MF_SET is the MF_SET of the newest ring entry, which is the next pulse's set. At every launch the unit also latches the MF_SET of the launched entry, which the launch always names. While ENABLE is 1, a write into either of these two sets is refused, and so is a write into any set while APPLY is pending. A refused write leaves COEF_ADDR unchanged.
+A COEF_DATA write sends one ``coef_wr_o`` beat in the next cycle, carrying the set, phase and tap of COEF_ADDR, and then increments COEF_ADDR[8:0], which wraps within the set. STATUS.ACTIVE_MF_SET is the MF_SET of the newest ring entry, which is the next pulse's set. At every launch the unit also latches the MF_SET of the launched entry, which the launch always names. While ENABLE is 1 or STATUS.IDLE is 0, a write into either of these two sets is refused, and so is a write into any set while APPLY is pending. A refused write leaves COEF_ADDR unchanged. The IDLE term covers a drain, where ENABLE is already low but the last launched pulse can still be waiting for its window and its tap load. ENABLE is kept in the rule because STATUS.IDLE falls only in the second cycle after ENABLE is set.
 
 A pulse whose window opens in cycle c_0 loads its taps from c_0 + 48 to c_0 + 60. Its window is at least 64 cycles long and ends no later than the next launch, so the load is over when the next launch frees its set. The latch changes at the end of the launch cycle and the ring two cycles later. In between, the newest entry is still the launched pulse's, and the entry for the pulse after it is either a copy of it or the shadow set of a pending APPLY, which refuses every write. A write decided in any cycle around a launch is therefore checked against every set that a pulse can still load.
 
 Assertions
 ----------
 
-The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, every ring entry that is not a copy passed its checks, ``sched_cmd_o.arm`` is only sent while enabled, the scheduler answers an arm within 16 cycles, STATUS.IDLE rises only with a full idle count and only after a cycle with ENABLE low, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
+The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, every ring entry that is not a copy passed its checks, ``sched_cmd_o.arm`` is only sent while enabled, the scheduler answers an arm within 16 cycles, STATUS.IDLE rises only with a full idle count and only after a cycle with ENABLE low, it is 1 after every cycle with ENABLE low outside a drain, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
 
 Verification
 ------------
 
-Two runs cover the unit. ``regs_top`` drives only the ports of jd_top. It reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, and a read in the first cycle after reset. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM and by 127 launches, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It also checks every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a train of 100,000 events, saturation, the command pulses, the coefficient port and the time latch. Its scheduler model answers an arm ten cycles after the command and ignores an arm in that time, and its time base model stays busy for 63 cycles after a step, as the timing section of the interface specification gives for the real units. With these it checks a second ARM while the scheduler arms, two CMD.STEP writes back to back, and STEP_BUSY present only in the setup cycle or only in the access cycle. It measures the cycles from the last busy cycle of each unit, and from an ENABLE clear, to the rise of ``irq_o`` for IRQ IDLE, including a restart by the packer within the hold and one by the capture in the last cycle of the hold. It checks coefficient writes into the sets of the launched and the next pulse across an MF_SET change, with the write's setup cycle in the launch cycle and in the cycle after it, after an ARM, and with ENABLE clear. ``regs_top`` checks through the top level that STATUS.IDLE is still 0 twenty cycles before the end of the hold and 1 after it.
+Two runs cover the unit. ``regs_top`` drives only the ports of jd_top. It reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, a read in the first cycle after reset, and a STATUS read whose setup cycle is the first ready cycle after reset, which must return IDLE = 1. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM or a launch, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It also checks every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a counter read right behind its clear with events in the clear's access cycle and in both cycles of the read, reads of other registers right behind a counter read, a train of 100,000 events, saturation with an event in the setup cycle of the read, the command pulses, the coefficient port and the time latch. Its scheduler model answers an arm ten cycles after the command and ignores an arm in that time, and its time base model stays busy for 63 cycles after a step, as the timing section of the interface specification gives for the real units. With these it checks a second ARM while the scheduler arms, two CMD.STEP writes back to back, and STEP_BUSY present only in the setup cycle or only in the access cycle. It measures the cycles from the last busy cycle of each unit, and from an ENABLE clear, to the rise of ``irq_o`` for IRQ IDLE, including a restart by the packer within the hold and one by the capture in the last cycle of the hold. It checks coefficient writes into the sets of the launched and the next pulse across an MF_SET change, with the write's setup cycle in the launch cycle and in the cycle after it, after an ARM, and with ENABLE clear. During a drain that starts right after a launch it checks that both sets are refused, including a write whose setup cycle is the last cycle before STATUS.IDLE rises, and that a write whose setup cycle is the cycle in which IDLE rises is taken. It reads STATUS in each of the first four ready cycles after a reset with all three units reporting busy. It applies the reset set, the same set with one nanosecond less, windows at and around the one-bin margin, and twelve trace selections with large counts and strides around the bound, each with the expected reason bits written into the test. ``regs_top`` checks through the top level that STATUS.IDLE is still 0 twenty cycles before the end of the hold and 1 after it.
 
 ==========  =========================  ==================================================
 Run         Command                    Result
 ==========  =========================  ==================================================
-regs_top    ``make run-regs_top``      PASS, 4,085 checks, two wait states on the first access after reset
-regs_unit   ``make run-regs_unit``     PASS, 7,116 checks, 24 random sets accepted and 96 rejected
+regs_top    ``make run-regs_top``      PASS, 4,088 checks, two wait states on the first access after reset
+regs_unit   ``make run-regs_unit``     PASS, 8,362 checks, 22 random sets accepted and 98 rejected
 ==========  =========================  ==================================================
 
 Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench, because a train of 2^32 events does not fit in a test run. The top-level run cannot raise events through the ports while the other units are idle, so it checks counters only for their reset value and clearing.
@@ -140,7 +146,6 @@ Known issues
 
 * Because of the reset synchronizer, the first access after ``rst_ni`` rises sees two wait states, and the register map states zero wait states without that exception.
 * An ARM refused for ENABLE, STATUS.ARMED or the scheduler's T0 range reports reason 0, because the register map defines reason bits for the four checks only.
-* With ENABLE 0 every coefficient set is writable, as the register map requires, so a write issued before STATUS.IDLE can still reach the tap load of the last launched pulse. The register map tells software to wait for IDLE.
 * The idle hold of 512 cycles rests on the sample path from the capture to the packer being shorter than that. No test measures that latency against the hold yet.
+* The timing of the one-hot read decode, of the counter read in the access cycle and of the check pipeline has not been measured by ``make synth`` yet. The counter read leaves one AND-OR level between the counter flip-flops and ``prdata_o``, which the output delay of the APB port must absorb.
 * STEP_BUSY is sampled in the setup cycle, so a step started by the servo in the access cycle of CMD.STEP is not seen. The servo loop is not part of this release.
-* STATUS.IDLE reads 0 for the few cycles after reset in which a unit still reports busy.

@@ -23,9 +23,9 @@ PSLVERR is asserted, and a write has no effect, in these cases:
 * the address is not in the map, or ``paddr_i[1:0]`` is not zero,
 * a write to an RO register,
 * a write to a shadow configuration register (0x040 to 0x07C) while APPLY is pending,
-* a write to COEF_DATA while APPLY is pending, or while ENABLE is 1 and COEF_ADDR's set is the set of the most recently launched pulse or of the next pulse (see `ADC capture and matched filter`_),
+* a write to COEF_DATA while APPLY is pending, or while ENABLE is 1 or STATUS.IDLE is 0 and COEF_ADDR's set is the set of the most recently launched pulse or of the next pulse (see `ADC capture and matched filter`_),
 * CMD.STEP while STATUS.STEP_BUSY is 1,
-* CMD.ARM while ENABLE is 0, the scheduler is armed or an earlier ARM is still in progress (the refusal is also reported through IRQ ARM_REFUSED).
+* CMD.ARM while ENABLE is 0, while the scheduler is armed, or while an earlier ARM is still in progress, that is, not yet answered by STATUS.ARMED or IRQ ARM_REFUSED (see `APPLY and arming`_). The refusal is also reported through IRQ ARM_REFUSED.
 
 A CMD write of which one bit is refused is refused as a whole. Every refusal is decided in the setup cycle of the transfer, from the registers and the status as they stand in that cycle, and a condition that arises only in the access cycle does not refuse the write.
 
@@ -91,7 +91,7 @@ These registers are copied into the configuration ring when a set is applied or 
 =======  ==============  ======  ===========  ==============================================================
 Address  Name            Type    Reset        Fields
 =======  ==============  ======  ===========  ==============================================================
-0x040    PERIOD_NS       RW      491520       [23:0] launch period, whole nanoseconds
+0x040    PERIOD_NS       RW      491524       [23:0] launch period, whole nanoseconds
 0x044    PERIOD_FRAC     RW      0x0          [31:0] launch period, fraction in 2^-32 ns
 0x048    ROUND_TRIP_NS   RW      0x0          [23:0] fiber round trip in ns (checked, not captured)
 0x04C    WIN_OFFSET      RW      0x0          [21:0] window offset in ADC samples after the launch edge
@@ -183,9 +183,9 @@ Address  Name            Type    Reset        Fields
 
 The coefficient memory has no reset value, so every phase of a set must be written before the set is used. The memory stores four taps per word, and the write of tap 4k + 3 stores taps 4k to 4k + 3 together, so always write the 32 taps of a phase in ascending order from tap 0. COEF_DATA reads 0.
 
-While ENABLE is 1, a COEF_DATA write is refused when its set is used by the next pulse (STATUS.ACTIVE_MF_SET) or by the most recently launched pulse, because that pulse loads its taps only when its window opens. A refused write leaves COEF_ADDR unchanged. When an APPLY changes MF_SET at launch n, the old set therefore stays refused until launch n + 1. A write whose setup cycle is the cycle of launch n + 1 is still refused, and one whose setup cycle follows it is taken. The most recently launched pulse can belong to an earlier run, so after an ARM its set stays refused until the first launch of the new run.
+While ENABLE is 1 or STATUS.IDLE is 0, a COEF_DATA write is refused when its set is used by the next pulse (STATUS.ACTIVE_MF_SET) or by the most recently launched pulse, because that pulse loads its taps only when its window opens. A refused write leaves COEF_ADDR unchanged. When an APPLY changes MF_SET at launch n, the old set therefore stays refused until launch n + 1. A write whose setup cycle is the cycle of launch n + 1 is still refused, and one whose setup cycle follows it is taken. The most recently launched pulse can belong to an earlier run, so after an ARM its set stays refused until the first launch of the new run.
 
-With ENABLE 0 every set is writable. The last launched pulse can still be waiting for its window, so wait for STATUS.IDLE before you rewrite its set.
+After ENABLE is cleared, the last launched pulse can still be waiting for its window, so both sets stay refused until STATUS.IDLE is 1. A write whose setup cycle is the first cycle in which STATUS.IDLE reads 1 is taken. Once STATUS.IDLE is 1, every set is writable.
 
 Counters
 --------
@@ -223,9 +223,11 @@ Software writes the shadow configuration and then CMD.APPLY. The set is checked 
 The checks are:
 
 #. Period: PERIOD_NS is at least 10,000 and at least ROUND_TRIP_NS.
-#. Window: WIN_LENGTH is a multiple of 32 from 32 to 131,072, and the window fits in the period, that is (WIN_OFFSET + 4·WIN_LENGTH)·15 ≤ 16·PERIOD_NS.
+#. Window: WIN_LENGTH is a multiple of 32 from 32 to 131,072, and the window with one bin of margin fits in the period, that is (WIN_OFFSET + 4·WIN_LENGTH + 4)·15 ≤ 16·PERIOD_NS.
 #. Trace selection: TRACE_COUNT ≥ 1, TRACE_STRIDE ≥ 1 and TRACE_START + (TRACE_COUNT - 1)·TRACE_STRIDE < WIN_LENGTH.
 #. Field range: GAUGE from 1 to 256, HP_K 0 or 4 to 16, OUT_MODE at most 2, AVG_LOG2 at most 4, GATE_BINS from 43 to 854.
+
+The margin is needed because launches fall on the serializer grid. The spacing of two launches is the period less up to one serializer bin, and a window can open only at a bin slot, so a window exactly as long as the period could overlap the next one and make the capture ignore that launch. With the margin, windows of the full length stay apart for time base addends up to about 7 ppm above nominal. The reset values of the shadow set pass every check.
 
 A set that passes is applied, APPLY_STATUS reports it and IRQ APPLIED is set. A set that fails leaves the configuration in force, APPLY_STATUS gives the failed checks and IRQ REJECTED is set. Either way APPLY_PENDING clears.
 
@@ -238,4 +240,4 @@ STATUS.IDLE is 1 when ENABLE is 0 and the capture, the state streamer and the tr
 
 IRQ IDLE is set in the cycle in which STATUS.IDLE rises after ENABLE has been 1, so it marks the end of a drain. A reset of the block alone is safe once STATUS.IDLE is 1.
 
-Reset empties the sample path, so STATUS.IDLE needs no hold after reset. Until ENABLE is set for the first time after reset or after a completed drain, no pulse can be in flight, and STATUS.IDLE follows the idle state of the three units without the hold.
+STATUS.IDLE reads 1 from the first cycle after reset until ENABLE is set, whatever the units report, because reset empties the sample path and no pulse can be in flight before ENABLE. The units can report busy for a few cycles after reset, and this does not show in STATUS.IDLE. After a completed drain STATUS.IDLE stays 1 in the same way until ENABLE is set again. A CTRL write that sets ENABLE in access cycle A makes STATUS.IDLE read 0 for every read whose setup cycle is A + 2 or later.

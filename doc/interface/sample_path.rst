@@ -53,7 +53,7 @@ The window is built from bin slots of two cycles. Slot parity is fixed by reset:
 
 A launch event with serializer bin ``ser_bin`` in cycle c_L has its launch edge at position E = 8·c_L + ser_bin. The window of the pulse starts at position p = E + 4·``win_offset``, where ``win_offset`` and ``win_length`` are taken from the launch's ring entry when the launch arrives. The window opens at the slot that contains p. Call c_0 the first port cycle of that slot. The alignment phase is a = p - 8·c_0, from 0 to 15. Bin b of the pulse is the slot that starts at port cycle c_0 + 2b, for b from 0 to ``win_length`` - 1, and its output is the matched-filter output centred on position p + 16·b.
 
-A launch is ignored when the previous window has not opened yet, when the previous window is still open at c_0, or when its window length is 0. An assertion fires in the first two cases. A valid configuration never causes any of them, because the control rejects a window that does not fit in the period. Windows may follow each other without a gap.
+A launch is ignored when the previous window has not opened yet, when the previous window is still open at c_0, or when its window length is 0. An assertion fires in the first two cases. A valid configuration never causes any of them, because the control rejects a window that does not fit in the period with one bin of margin, which holds for time base addends up to about 7 ppm above nominal at full window length. Windows may follow each other without a gap.
 
 The window reaches the rest of the block as sideband bits that travel with the samples. The capture output of port cycle c leaves the capture 5 cycles later, at cycle c + 5, and carries:
 

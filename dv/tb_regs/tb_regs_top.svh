@@ -323,6 +323,27 @@ task automatic run_top();
   @(negedge clk);
   psel = 1'b0;
   penable = 1'b0;
+
+  // STATUS read with its setup in the first ready cycle, while the units leave reset
+  $display("tb_regs: reset, then a STATUS read in the first ready cycle");
+  rst_n = 1'b0;
+  repeat (4) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b1;
+  while (dut_pready !== 1'b1) @(negedge clk);
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = 1'b0;
+  paddr = 12'(jd_reg("STATUS"));
+  @(negedge clk);
+  penable = 1'b1;
+  check_true("pready_o low in the second ready cycle", dut_pready === 1'b1);
+  check_true("STATUS read in the first ready cycle gave PSLVERR", dut_pslverr === 1'b0);
+  check_eq("STATUS.IDLE read in the first ready cycle", dut_prdata & jd_const("JD_STATUS_IDLE"),
+           jd_const("JD_STATUS_IDLE"));
+  @(negedge clk);
+  psel = 1'b0;
+  penable = 1'b0;
   apb_waits = 0;
 
   top_reset_values();

@@ -98,7 +98,7 @@ function automatic logic [3:0] expect_reasons(tb_cfg_t c);
   int unsigned out_mode = (c.filter >> 8) & 3;
   int unsigned avg = (c.filter >> 12) & 7;
   if (c.period_ns < jd_const("JD_MIN_PERIOD_NS") || c.period_ns < c.round_trip) r[0] = 1'b1;
-  extent = (longint'(c.win_offset) + 4 * longint'(c.win_length)) * 15;
+  extent = (longint'(c.win_offset) + 4 * longint'(c.win_length) + 4) * 15;
   if (c.win_length % jd_const("JD_WIN_LENGTH_STEP") != 0 || c.win_length == 0
       || c.win_length > jd_const("JD_MAX_WIN_LENGTH") || extent > 16 * longint'(c.period_ns)) begin
     r[1] = 1'b1;
@@ -158,11 +158,11 @@ function automatic tb_cfg_t random_cfg(tb_cfg_t c);
     2: c.win_length = c.win_length + $urandom_range(1, 31);
     3: c.win_length = $urandom_range(0, 1) ? 0 : 131_072 + 32 * $urandom_range(0, 1);
     4: begin
-      // Put the window end exactly on or just past the period
+      // Put the window end and its one-bin margin exactly on or just past the period
       c.period_ns = $urandom_range(11_000, 32_000);
       c.round_trip = 10_000;
       c.win_length = 32 * $urandom_range(1, 64);
-      c.win_offset = (16 * c.period_ns) / 15 - 4 * c.win_length + $urandom_range(0, 1);
+      c.win_offset = (16 * c.period_ns) / 15 - 4 * c.win_length - 4 + $urandom_range(0, 1);
       c.trace_start = 0;
       c.trace_count = 1;
       c.trace_stride = 1;
@@ -604,6 +604,39 @@ task automatic unit_counters();
   join
   expect_reg("CNT_LATE", 1);
 
+  // A read right behind a clear, with events in the clear's access cycle and in both read cycles
+  fork
+    begin
+      bit e;
+      apb_write(12'(jd_reg("CNT_LATE")), 0, e, 4'hF, 1'b1);
+      apb_read(12'(jd_reg("CNT_LATE")), data, e);
+    end
+    begin
+      @access_ev;
+      pulse_event(0, 3);
+    end
+  join
+  check_eq("count read right behind its clear", data, 2);
+  expect_reg("CNT_LATE", 3);
+
+  // Reads of other registers right behind a counter read see no counter bits
+  begin
+    logic [31:0] count_read, id_read, unmapped_read, stale_read;
+    bit count_err, id_err, unmapped_err, stale_err;
+    apb_xfer(1'b0, 12'(jd_reg("CNT_LATE")), '0, 4'h0, count_read, count_err, 1'b1);
+    apb_xfer(1'b0, 12'(jd_reg("ID")), '0, 4'h0, id_read, id_err, 1'b1);
+    apb_xfer(1'b0, 12'(jd_reg("CNT_LATE")), '0, 4'h0, count_read, count_err, 1'b1);
+    apb_xfer(1'b0, 12'h7F0, '0, 4'h0, unmapped_read, unmapped_err, 1'b1);
+    apb_xfer(1'b0, 12'(jd_reg("CNT_LATE")), '0, 4'h0, count_read, count_err, 1'b1);
+    apb_xfer(1'b0, 12'(jd_reg("CNT_STALE")), '0, 4'h0, stale_read, stale_err);
+    check_eq("CNT_LATE in a run of reads", count_read, 3);
+    check_eq("ID right behind a counter read", id_read, reset_of("ID"));
+    check_true("unmapped read right behind a counter read gave no PSLVERR", unmapped_err);
+    check_eq("unmapped read right behind a counter read", unmapped_read, 0);
+    check_eq("CNT_STALE right behind CNT_LATE", stale_read, 0);
+    check_true("run of reads answered with PSLVERR", !count_err && !id_err && !stale_err);
+  end
+
   // A W1C in the same cycle as a new event leaves the bit set
   wr("IRQ_STATUS", irq_all);
   pulse_event(0, 1);
@@ -626,6 +659,17 @@ task automatic unit_counters();
   release u_unit.u_counters.count_q[7];
   pulse_event(7, 40);
   expect_reg("CNT_FADE", jd_const("JD_CNT_MAX"));
+  fork
+    begin
+      bit e;
+      apb_read(12'(jd_reg("CNT_FADE")), data, e);
+    end
+    begin
+      @setup_ev;
+      pulse_event(7, 2);
+    end
+  join
+  check_eq("saturated count read while it is incremented", data, jd_const("JD_CNT_MAX"));
   wr("CNT_FADE", 0);
   expect_reg("CNT_FADE", 0);
   wr("IRQ_STATUS", irq_all);
@@ -935,12 +979,242 @@ task automatic unit_coef_sets();
   check_eq("set 1 write after the launch: set", 32'(last_coef.set), 1);
   check_eq("set 1 write after the launch: data", 32'(unsigned'(last_coef.data)), 32'h2468);
 
-  // Every set is writable with ENABLE clear
+  // With ENABLE clear the launched pulse's set stays refused until IDLE, and every set is
+  // writable after it
   wr("CTRL", 0);
-  coef_write_expect("set 0 with ENABLE clear", 0, 1'b0);
-  coef_write_expect("set 1 with ENABLE clear", 1, 1'b0);
+  coef_write_expect("set 0 of the launched pulse with ENABLE clear", 0, 1'b1);
+  coef_write_expect("set 1 free with ENABLE clear", 1, 1'b0);
   wait_idle("after the coefficient checks");
+  coef_write_expect("set 0 after IDLE", 0, 1'b0);
+  coef_write_expect("set 1 after IDLE", 1, 1'b0);
   wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+endtask
+
+// Write COEF_DATA with a chosen setup cycle and report STATUS.IDLE as irq_o shows it there
+task automatic coef_write_timed(input int delay, output bit err, output logic idle_at_setup);
+  wait_cycles(delay);
+  fork
+    apb_write(12'(jd_reg("COEF_DATA")), 32'h0BAD, err);
+    begin
+      @setup_ev;
+      idle_at_setup = dut_irq;
+    end
+  join
+endtask
+
+// Coefficient writes during a drain, up to the cycle in which STATUS.IDLE rises
+task automatic unit_coef_drain();
+  tb_cfg_t c, next;
+  int hold = jd_const("JD_IDLE_HOLD_CYCLES");
+  int previous;
+  bit err;
+  logic idle_at_setup;
+  $display("tb_regs: coefficient writes during a drain");
+
+  // Launch on set 0 with set 1 applied for the next pulse
+  c = base_cfg();
+  c.dc_cfg = 32'h30;
+  write_cfg(c);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  arm_and_check("arm before the drain", c);
+  next = c;
+  next.dc_cfg = 32'h31;
+  write_cfg(next);
+  wr("CMD", jd_const("JD_CMD_APPLY"));
+  launch_and_check("launch before the drain", 1'b1, next);
+
+  // Clear ENABLE while the launched pulse still waits for its window
+  cap_idle = 1'b0;
+  wr("CTRL", 0);
+  coef_write_expect("set 0 of the launched pulse right after ENABLE clear", 0, 1'b1);
+  coef_write_expect("set 1 of the next pulse right after ENABLE clear", 1, 1'b1);
+  wait_cycles(200);
+  coef_write_expect("set 0 of the launched pulse in the drain", 0, 1'b1);
+  coef_write_expect("set 1 of the next pulse in the drain", 1, 1'b1);
+
+  // Last setup cycle before IDLE rises: refused
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  wr("IRQ_ENABLE", jd_const("JD_IRQ_IDLE"));
+  wr("COEF_ADDR", 32'h0A5);
+  previous = coef_pulses;
+  cap_idle = 1'b1;
+  coef_write_timed(hold - 2, err, idle_at_setup);
+  wait_cycles(1);
+  check_true("IDLE still 0 in the setup cycle before it rises", idle_at_setup === 1'b0);
+  check_true("set 0 write in the last cycle of the drain gave no PSLVERR", err);
+  check_eq("set 0 write in the last cycle of the drain: coefficient pulses", coef_pulses, previous);
+  wait_idle("after the first drain");
+  coef_write_expect("set 0 after the drain", 0, 1'b0);
+  coef_write_expect("set 1 after the drain", 1, 1'b0);
+
+  // First setup cycle with IDLE at 1: taken
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  cap_idle = 1'b0;
+  wr("CTRL", 0);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  wr("COEF_ADDR", 32'h0A5);
+  coef_write_expect("set 0 of the launched pulse in the second drain", 0, 1'b1);
+  previous = coef_pulses;
+  cap_idle = 1'b1;
+  coef_write_timed(hold - 1, err, idle_at_setup);
+  wait_cycles(1);
+  check_true("IDLE already 1 in the setup cycle in which it rises", idle_at_setup === 1'b1);
+  check_true("set 0 write in the cycle IDLE rises refused", !err);
+  check_eq("set 0 write in the cycle IDLE rises: coefficient pulses", coef_pulses, previous + 1);
+  wr("IRQ_ENABLE", 0);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+endtask
+
+// Shadow set as it stands after reset, from the header
+function automatic tb_cfg_t reset_cfg();
+  tb_cfg_t c;
+  c.period_ns = reset_of("PERIOD_NS");
+  c.period_frac = reset_of("PERIOD_FRAC");
+  c.round_trip = reset_of("ROUND_TRIP_NS");
+  c.win_offset = reset_of("WIN_OFFSET");
+  c.win_length = reset_of("WIN_LENGTH");
+  c.state_lo = reset_of("STATE_BASE_LO");
+  c.state_hi = reset_of("STATE_BASE_HI");
+  c.nco_inc = reset_of("NCO_INC");
+  c.dc_cfg = reset_of("DC_CFG");
+  c.fade = reset_of("FADE_THRESH");
+  c.gauge = reset_of("GAUGE");
+  c.filter = reset_of("FILTER");
+  c.trace_start = reset_of("TRACE_START");
+  c.trace_count = reset_of("TRACE_COUNT");
+  c.trace_stride = reset_of("TRACE_STRIDE");
+  c.gate_bins = reset_of("GATE_BINS");
+  return c;
+endfunction
+
+// Apply a set at a launch and check the reason bits against the expected ones
+task automatic apply_expect(string what, tb_cfg_t next, logic [3:0] want);
+  logic [31:0] data;
+  check_eq($sformatf("%s: bench verdict", what), 32'(expect_reasons(next)), 32'(want));
+  write_cfg(next);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  wr("CMD", jd_const("JD_CMD_APPLY"));
+  launch_and_check(what, want == 0, next);
+  if (want == 0) begin
+    expect_apply_status($sformatf("%s: accepted", what), jd_const("JD_APPLY_STATUS_APPLY_OK"));
+  end else begin
+    expect_apply_status($sformatf("%s: rejected", what), jd_const("JD_APPLY_STATUS_APPLY_REJECTED")
+                        | (32'(want) << jd_const("JD_APPLY_STATUS_APPLY_REASON_SHIFT")));
+  end
+endtask
+
+// Window margin and trace-selection products near their limits
+task automatic unit_check_limits();
+  tb_cfg_t c;
+  logic [3:0] window = 4'(jd_const("JD_REASON_WINDOW"));
+  logic [3:0] trace = 4'(jd_const("JD_REASON_TRACE"));
+  $display("tb_regs: window margin and trace selection limits");
+  c = base_cfg();
+  write_cfg(c);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  arm_and_check("arm for the limits", c);
+
+  // The reset set passes, one nanosecond less does not
+  c = reset_cfg();
+  apply_expect("reset set", c, 4'h0);
+  c.period_ns = c.period_ns - 1;
+  apply_expect("reset set one ns short", c, window);
+
+  // A window that ends exactly at the next launch lacks its margin
+  c = base_cfg();
+  c.period_ns = 30_000;
+  c.round_trip = 10_000;
+  c.win_length = 4096;
+  c.trace_count = 4096;
+  c.win_offset = 32_000 - 4 * 4096;
+  apply_expect("window ending at the next launch", c, window);
+  c.win_offset = 32_000 - 4 * 4096 - 4;
+  apply_expect("window with exactly one bin of margin", c, 4'h0);
+  c.win_offset = 32_000 - 4 * 4096 - 3;
+  apply_expect("window one sample short of its margin", c, window);
+
+  // Selection spans with large counts and strides, in a window of the largest field value
+  c = base_cfg();
+  c.win_length = 32'h3_FFFF;
+  c.trace_count = 513;
+  c.trace_stride = 511;
+  c.trace_start = 511;
+  apply_expect("span 262143 in 262143 bins", c, window | trace);
+  c.trace_start = 510;
+  apply_expect("span 262142 in 262143 bins", c, window);
+  c.trace_count = 512;
+  c.trace_stride = 512;
+  c.trace_start = 0;
+  apply_expect("count 512 by stride 512", c, window);
+  c.trace_count = 513;
+  apply_expect("count 513 by stride 512", c, window | trace);
+  c.trace_stride = 1024;
+  apply_expect("count 513 by stride 1024", c, window | trace);
+  c.trace_count = 1024;
+  c.trace_stride = 256;
+  c.trace_start = 255;
+  apply_expect("count 1024 by stride 256 from 255", c, window | trace);
+  c.trace_start = 254;
+  apply_expect("count 1024 by stride 256 from 254", c, window);
+  c.trace_count = 1025;
+  c.trace_start = 0;
+  apply_expect("count 1025 by stride 256", c, window | trace);
+  c.trace_count = 32'h3_FFFF;
+  c.trace_stride = 1;
+  apply_expect("largest count from 0", c, window);
+  c.trace_start = 1;
+  apply_expect("largest count from 1", c, window | trace);
+  c.trace_count = 2;
+  c.trace_stride = 32'h3_FFFF;
+  c.trace_start = 0;
+  apply_expect("two bins at the largest stride", c, window | trace);
+  c.trace_count = 1;
+  c.trace_start = 32'h3_FFFE;
+  apply_expect("one bin at the last start", c, window);
+
+  // Full window with every bin selected
+  c = reset_cfg();
+  apply_expect("reset set again", c, 4'h0);
+  c.trace_start = 1;
+  apply_expect("full selection from bin 1", c, trace);
+  wr("CMD", jd_const("JD_CMD_DISARM"));
+  wr("CTRL", 0);
+  wait_idle("after the limits");
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+endtask
+
+// STATUS.IDLE reads 1 from the first ready cycle after reset while the units still report busy
+task automatic unit_reset_idle();
+  logic [31:0] data;
+  bit err;
+  logic ready_at_setup;
+  $display("tb_regs: STATUS.IDLE in the first cycles after reset");
+  for (int delay = 0; delay < 4; delay++) begin
+    cap_idle = 1'b0;
+    stream_idle = 1'b0;
+    packer_idle = 1'b0;
+    apply_reset(5);
+    wait_cycles(delay);
+    fork
+      apb_read(12'(jd_reg("STATUS")), data, err);
+      begin
+        @setup_ev;
+        ready_at_setup = dut_pready;
+      end
+    join
+    check_true($sformatf("setup %0d cycles after the first ready cycle is a ready cycle", delay),
+               ready_at_setup === 1'b1);
+    check_true($sformatf("STATUS read %0d cycles into the ready state gave PSLVERR", delay), !err);
+    check_eq($sformatf("STATUS.IDLE read %0d cycles into the ready state, units busy", delay),
+             data & jd_const("JD_STATUS_IDLE"), jd_const("JD_STATUS_IDLE"));
+    cap_idle = 1'b1;
+    stream_idle = 1'b1;
+    packer_idle = 1'b1;
+  end
+  wait_cycles(4);
+  rd("STATUS", data);
+  check_eq("STATUS.IDLE once the units are idle", data & jd_const("JD_STATUS_IDLE"),
+           jd_const("JD_STATUS_IDLE"));
 endtask
 
 task automatic run_unit();
@@ -949,6 +1223,7 @@ task automatic run_unit();
   wait_cycles(4);
   rd("STATUS", data);
   check_eq("IDLE right after reset", data & jd_const("JD_STATUS_IDLE"), jd_const("JD_STATUS_IDLE"));
+  unit_reset_idle();
   unit_apply();
   unit_arm();
   unit_counters();
@@ -956,4 +1231,6 @@ task automatic run_unit();
   unit_step_busy();
   unit_idle();
   unit_coef_sets();
+  unit_coef_drain();
+  unit_check_limits();
 endtask
