@@ -21,8 +21,16 @@ grep -v '^#' rtl/jd_top.f \
 # Keep executable lines that one operator of the list can change
 while read -r file; do
   awk -v f="$file" '
+    depth > 0 || /ASSERT\(|assert property|property / {
+      depth += gsub(/\(/, "(") - gsub(/\)/, ")")
+      if (depth < 0) depth = 0
+      next
+    }
+    /^[[:space:]]*`(ifndef|ifdef) SYNTHESIS/ { skip = 1 }
+    skip && /^[[:space:]]*`endif/ { skip = 0; next }
+    skip { next }
     /^[[:space:]]*\/\// { next }
-    /assert|assume|cover|\$error|\$display|localparam|parameter|typedef|import|`|^[[:space:]]*(input|output|logic|for|end|begin)/ { next }
+    /assume|cover|\$error|\$display|localparam|parameter|typedef|import|`|^[[:space:]]*(input|output|logic|for|end|begin)/ { next }
     /(==|!=|&&|\|\||>=| <= .*[<>=]| < | > | \+ | - |1.b1|1.b0|<<|>>|~|!)/ {
       kind = ($0 ~ /(if |if\(|case|valid|ready|state|busy|pending|==|!=|&&|\|\|)/) ? "control" : "data"
       printf "%s\t%d\t%s\n", kind, FNR, f
