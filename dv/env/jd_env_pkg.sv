@@ -1,0 +1,16 @@
+// Top-level verification environment
+
+package jd_env_pkg;
+  import jd_pkg::*;
+
+  `include "jd_rng.svh"
+  `include "jd_apb_driver.svh"
+  `include "jd_axi_mem.svh"
+  `include "jd_axis_sink.svh"
+  `include "jd_ser_link.svh"
+  `include "jd_synth.svh"
+  `include "jd_ref_model.svh"
+  `include "jd_front_model.svh"
+  `include "jd_scoreboard.svh"
+  `include "jd_env.svh"
+endpackage

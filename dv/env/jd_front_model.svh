@@ -1,0 +1,184 @@
+// Sample path model in real arithmetic
+
+class jd_front_model;
+  localparam int G[4] = '{39738, -8870, 2222, -322};
+  localparam int H[10] = '{41373, -12891, 6747, -3903, 2275, -1272, 661, -307, 120, -35};
+
+  // Matched-filter coefficients as written through the registers
+  int coef[2][16][32];
+
+  // First port cycle after reset
+  longint cycle_r;
+
+  // Trim as programmed
+  int x_offset = 0;
+  int unsigned x_gain = 16'h4000;
+  int y_offset = 0;
+  int unsigned y_gain = 16'h4000;
+
+  // Results of the last pulse
+  longint c0;
+  int unsigned align;
+
+  // Fill every phase of one set from a pulse envelope of the given width in serializer bins
+  function void make_coefficients(int unsigned set, int unsigned gate_bins, real scale);
+    real half = real'(gate_bins) / 32.0;
+    for (int a = 0; a < 16; a++)
+      for (int t = 0; t < 32; t++) begin
+        real tau = 16.0 - real'(t) - real'(a) / 16.0;
+        real mag = tau < 0 ? -tau : tau;
+        real wv = half + 0.5 - mag;
+        if (wv > 1.0) wv = 1.0;
+        if (wv < 0.0) wv = 0.0;
+        coef[set][a][t] = int'($floor(scale * wv + 0.5));
+      end
+  endfunction
+
+  static function int trim_int(int code, int offset, int unsigned gain, output bit ovr);
+    longint v = ((longint'(code) <<< 2) + longint'(offset)) * longint'(gain);
+    longint s = (v + 8192) >>> 14;
+    ovr = (code == -8192) || (code == 8191) || s > 32767 || s < -32768;
+    if (s > 32767) s = 32767;
+    if (s < -32768) s = -32768;
+    return int'(s);
+  endfunction
+
+  static function real trim_real(int code, int offset, int unsigned gain);
+    real s = (real'(code) * 4.0 + real'(offset)) * real'(gain) / 16384.0;
+    if (s > 32767.0) s = 32767.0;
+    if (s < -32768.0) s = -32768.0;
+    return s;
+  endfunction
+
+  // Compute the bins of one pulse from the logged converter codes
+  function void run(jd_pulse_cfg cfg, longint launch_pos, longint log_start, ref shortint log_x[$],
+                    ref shortint log_y[$], output real xr[], output real xi[], output real yr[],
+                    output real yi[], output bit ovr[]);
+    longint p = launch_pos + 4 * longint'(cfg.win_offset);
+    int unsigned length = cfg.win_length;
+    longint first, last;
+    int ncyc;
+    real mxr[], mxi[], myr[], myi[];
+    bit cyc_ovr[];
+    real y1xr[], y1xi[], y1yr[], y1yi[];
+    int nslot;
+    real uxr[], uxi[], uyr[], uyi[];
+    real norm;
+
+    // Locate the window's first slot and the alignment phase
+    c0 = p >>> 3;
+    if (((c0 - cycle_r) % 2) != 0) c0--;
+    align = int'(p - 8 * c0);
+
+    // Mix every sample of the span to baseband
+    first = c0 - 64;
+    last = c0 + 2 * longint'(length) + 64;
+    ncyc = int'(last - first + 1);
+    mxr = new[2 * ncyc];
+    mxi = new[2 * ncyc];
+    myr = new[2 * ncyc];
+    myi = new[2 * ncyc];
+    cyc_ovr = new[ncyc];
+    for (int n = 0; n < ncyc; n++)
+      for (int i = 0; i < 2; i++) begin
+        longint c = first + n;
+        longint index = (8 * c + 4 * i - log_start) / 4;
+        int code_x = 0, code_y = 0;
+        real sx, sy, theta, cs, sn;
+        longint unsigned phase;
+        bit ox, oy;
+        if (index >= 0 && index < log_x.size()) begin
+          code_x = log_x[index];
+          code_y = log_y[index];
+        end
+        void'(trim_int(code_x, x_offset, x_gain, ox));
+        void'(trim_int(code_y, y_offset, y_gain, oy));
+        if (ox || oy) cyc_ovr[n] = 1;
+        sx = trim_real(code_x, x_offset, x_gain);
+        sy = trim_real(code_y, y_offset, y_gain);
+        phase = (longint'(2 * (c - cycle_r) + 10 + i) * longint'(cfg.nco_inc)) & 64'hFFFF_FFFF;
+        theta = 6.283185307179586 * real'(phase) / 4294967296.0;
+        cs = $cos(theta) * 32767.0 / 16384.0;
+        sn = $sin(theta) * 32767.0 / 16384.0;
+        mxr[2*n+i] = sx * cs;
+        mxi[2*n+i] = -sx * sn;
+        myr[2*n+i] = sy * cs;
+        myi[2*n+i] = -sy * sn;
+      end
+
+    // First half-band, one output per cycle centred on lane 0
+    y1xr = new[ncyc];
+    y1xi = new[ncyc];
+    y1yr = new[ncyc];
+    y1yi = new[ncyc];
+    for (int n = 4; n < ncyc - 4; n++) begin
+      real axr = 65536.0 * mxr[2*n], axi = 65536.0 * mxi[2*n];
+      real ayr = 65536.0 * myr[2*n], ayi = 65536.0 * myi[2*n];
+      for (int k = 1; k <= 4; k++) begin
+        int hi = 2 * (n + k - 1) + 1, lo = 2 * (n - k) + 1;
+        axr += real'(G[k-1]) * (mxr[hi] + mxr[lo]);
+        axi += real'(G[k-1]) * (mxi[hi] + mxi[lo]);
+        ayr += real'(G[k-1]) * (myr[hi] + myr[lo]);
+        ayi += real'(G[k-1]) * (myi[hi] + myi[lo]);
+      end
+      y1xr[n] = axr / 131072.0;
+      y1xi[n] = axi / 131072.0;
+      y1yr[n] = ayr / 131072.0;
+      y1yi[n] = ayi / 131072.0;
+    end
+
+    // Second half-band at every slot start from bin -16
+    nslot = int'(length) + 32;
+    uxr = new[nslot];
+    uxi = new[nslot];
+    uyr = new[nslot];
+    uyi = new[nslot];
+    for (int j = 0; j < nslot; j++) begin
+      int n = int'(c0 - first) + 2 * (j - 16);
+      real axr = 65536.0 * y1xr[n], axi = 65536.0 * y1xi[n];
+      real ayr = 65536.0 * y1yr[n], ayi = 65536.0 * y1yi[n];
+      for (int k = 1; k <= 10; k++) begin
+        int hi = n + 2 * k - 1, lo = n - 2 * k + 1;
+        axr += real'(H[k-1]) * (y1xr[hi] + y1xr[lo]);
+        axi += real'(H[k-1]) * (y1xi[hi] + y1xi[lo]);
+        ayr += real'(H[k-1]) * (y1yr[hi] + y1yr[lo]);
+        ayi += real'(H[k-1]) * (y1yi[hi] + y1yi[lo]);
+      end
+      uxr[j] = axr / 131072.0;
+      uxi[j] = axi / 131072.0;
+      uyr[j] = ayr / 131072.0;
+      uyi[j] = ayi / 131072.0;
+    end
+
+    // Matched filter with the pulse's phase
+    xr = new[length];
+    xi = new[length];
+    yr = new[length];
+    yi = new[length];
+    ovr = new[length];
+    norm = real'(longint'(1) << (12 + cfg.mf_shift));
+    for (int b = 0; b < int'(length); b++) begin
+      real axr = 0.0, axi = 0.0, ayr = 0.0, ayi = 0.0;
+      int n = int'(c0 - first) + 2 * b;
+      for (int t = 0; t < 32; t++) begin
+        int j = b + 16 - t + 16;
+        real cv = real'(coef[cfg.mf_set][align][t]);
+        axr += cv * uxr[j];
+        axi += cv * uxi[j];
+        ayr += cv * uyr[j];
+        ayi += cv * uyi[j];
+      end
+      xr[b] = clamp15(axr / norm);
+      xi[b] = clamp15(axi / norm);
+      yr[b] = clamp15(ayr / norm);
+      yi[b] = clamp15(ayi / norm);
+      ovr[b] = cyc_ovr[n] || cyc_ovr[n+1];
+    end
+  endfunction
+
+  static function real clamp15(real value);
+    if (value > 16383.0) return 16383.0;
+    if (value < -16383.0) return -16383.0;
+    return value;
+  endfunction
+endclass

@@ -1,0 +1,298 @@
+// Transaction-level reference model
+
+class jd_pulse_cfg;
+  int unsigned period_ns = 10000;
+  int unsigned period_frac = 0;
+  int unsigned round_trip_ns = 0;
+  int unsigned win_offset = 64;
+  int unsigned win_length = 1024;
+  longint unsigned state_base = 64'h1_0000_0000;
+  int unsigned nco_inc = 32'h3000_0000;
+  bit mf_set = 0;
+  int unsigned mf_shift = 0;
+  longint unsigned fade_thresh = 0;
+  int unsigned gauge = 1;
+  int unsigned hp_k = 0;
+  int unsigned out_mode = 1;
+  int unsigned avg_log2 = 0;
+  int unsigned out_shift = 8;
+  int unsigned gate_bins = 43;
+
+  function jd_pulse_cfg copy();
+    jd_pulse_cfg other = new();
+    other.period_ns = period_ns;
+    other.period_frac = period_frac;
+    other.round_trip_ns = round_trip_ns;
+    other.win_offset = win_offset;
+    other.win_length = win_length;
+    other.state_base = state_base;
+    other.nco_inc = nco_inc;
+    other.mf_set = mf_set;
+    other.mf_shift = mf_shift;
+    other.fade_thresh = fade_thresh;
+    other.gauge = gauge;
+    other.hp_k = hp_k;
+    other.out_mode = out_mode;
+    other.avg_log2 = avg_log2;
+    other.out_shift = out_shift;
+    other.gate_bins = gate_bins;
+    return other;
+  endfunction
+
+  // Fields whose change reinitializes a pulse
+  function bit geometry_differs(jd_pulse_cfg other);
+    return win_offset != other.win_offset || win_length != other.win_length ||
+        state_base != other.state_base || nco_inc != other.nco_inc || mf_set != other.mf_set;
+  endfunction
+
+  // Fields whose change restarts the high-pass state
+  function bit filter_differs(jd_pulse_cfg other);
+    return gauge != other.gauge || hp_k != other.hp_k || out_mode != other.out_mode;
+  endfunction
+
+  function string describe();
+    return $sformatf("period %0d ns offset %0d length %0d L %0d k %0d mode %0d avg %0d shift %0d fade %0d",
+                     period_ns, win_offset, win_length, gauge, hp_k, out_mode, avg_log2, out_shift,
+                     fade_thresh);
+  endfunction
+endclass
+
+// Expected content of one trace
+class jd_expected;
+  jd_pulse_cfg cfg;
+  bit reinit;
+  bit hp_reset;
+  int value[];
+  bit dont_care[];
+  int tolerance[];
+  real step[];
+  bit step_checked[];
+  int unsigned stream_invalid;
+  int unsigned other_invalid;
+  int unsigned faded;
+  int unsigned ovr;
+  int unsigned faded_slack;
+  int unsigned invalid_slack;
+endclass
+
+class jd_ref_model;
+  // Largest step error the phase target allows, in step LSB (4 mrad)
+  real step_peak_lsb = 0.004 * 65536.0 / 6.283185307179586;
+
+  // Largest stored-sample error of the sample path, in 15-bit LSB per component
+  real sample_error = 2.0;
+
+  // Relative margin around the fading threshold where either decision is accepted
+  real fade_margin = 0.03;
+
+  // Per-bin record state
+  real rec_xr[];
+  real rec_xi[];
+  real rec_yr[];
+  real rec_yi[];
+  int unsigned rec_phase[];
+  int rec_hp[];
+  bit taint[];
+  real phase_err[];
+  real hp_err[];
+
+  jd_pulse_cfg prev_cfg;
+  bit armed_fresh;
+  int unsigned pulses;
+
+  function new();
+    armed_fresh = 1;
+    pulses = 0;
+  endfunction
+
+  function void resize(int unsigned count);
+    if (rec_xr.size() >= count) return;
+    rec_xr = new[count] (rec_xr);
+    rec_xi = new[count] (rec_xi);
+    rec_yr = new[count] (rec_yr);
+    rec_yi = new[count] (rec_yi);
+    rec_phase = new[count] (rec_phase);
+    rec_hp = new[count] (rec_hp);
+    taint = new[count] (taint);
+    phase_err = new[count] (phase_err);
+    hp_err = new[count] (hp_err);
+  endfunction
+
+  // Start again at the next arming, whose first pulse is reinitialized
+  function void rearm();
+    armed_fresh = 1;
+  endfunction
+
+  static function real magnitude(real a, real b, real c, real d);
+    return $sqrt(a * a + b * b + c * c + d * d);
+  endfunction
+
+  static function longint sat(longint value, longint lo, longint hi);
+    if (value < lo) return lo;
+    if (value > hi) return hi;
+    return value;
+  endfunction
+
+  // Run one pulse from the bin samples of the sample path model
+  // Bins listed in stream_bad got a streamer status other than HIT, which timing alone decides
+  function jd_expected run_pulse(jd_pulse_cfg cfg, ref real xr[], ref real xi[], ref real yr[], ref real yi[],
+                                 ref bit ovr[], ref bit stream_bad[]);
+    jd_expected exp = new();
+    int unsigned length = cfg.win_length;
+    int unsigned gauge = cfg.gauge;
+    int unsigned navg = 1 << cfg.avg_log2;
+    int unsigned k = cfg.hp_k;
+    bit hit[];
+    bit faded[];
+    bit now_taint[];
+    int step[];
+    longint w[];
+    bit w_valid[];
+    bit w_taint[];
+    real w_err[];
+    real e[];
+
+    resize(length);
+    exp.cfg = cfg;
+    exp.reinit = armed_fresh || (prev_cfg != null && cfg.geometry_differs(prev_cfg));
+    exp.hp_reset = prev_cfg != null && cfg.filter_differs(prev_cfg);
+    exp.value = new[length];
+    exp.dont_care = new[length];
+    exp.tolerance = new[length];
+    exp.step = new[length];
+    exp.step_checked = new[length];
+    hit = new[length];
+    faded = new[length];
+    now_taint = new[length];
+    step = new[length];
+    w = new[length];
+    w_valid = new[length];
+    w_taint = new[length];
+    w_err = new[length];
+    e = new[length];
+
+    // Demodulate every bin against its record
+    for (int b = 0; b < int'(length); b++) begin
+      real zr, zi, mag, step_real;
+      hit[b] = !exp.reinit && !(b < stream_bad.size() && stream_bad[b]);
+      if (!exp.reinit && !hit[b]) exp.stream_invalid++;
+      if (!hit[b]) begin
+        step[b] = 0;
+        rec_phase[b] = 0;
+        taint[b] = 0;
+        phase_err[b] = 0.0;
+      end else begin
+        zr = xr[b] * rec_xr[b] + xi[b] * rec_xi[b] + yr[b] * rec_yr[b] + yi[b] * rec_yi[b];
+        zi = xi[b] * rec_xr[b] - xr[b] * rec_xi[b] + yi[b] * rec_yr[b] - yr[b] * rec_yi[b];
+        mag = $sqrt(zr * zr + zi * zi);
+
+        // Allow the phase target or, on weak bins, the angle that the sample rounding can turn
+        e[b] = 2.0 * sample_error * 1.4142135623730951 * 65536.0 / 6.283185307179586 *
+            (1.0 / (magnitude(xr[b], xi[b], yr[b], yi[b]) + 1.0e-9) +
+             1.0 / (magnitude(rec_xr[b], rec_xi[b], rec_yr[b], rec_yi[b]) + 1.0e-9));
+        if (e[b] < step_peak_lsb) e[b] = step_peak_lsb;
+        e[b] += 1.0;
+        faded[b] = (mag == 0.0) || (mag < real'(cfg.fade_thresh));
+        if (cfg.fade_thresh != 0 && mag >= real'(cfg.fade_thresh) * (1.0 - fade_margin) &&
+            mag <= real'(cfg.fade_thresh) * (1.0 + fade_margin))
+          now_taint[b] = 1;
+        step_real = (mag == 0.0) ? 0.0 : $atan2(zi, zr) * 65536.0 / 6.283185307179586;
+        exp.step[b] = step_real;
+        if (32768.0 - (step_real < 0 ? -step_real : step_real) < e[b]) now_taint[b] = 1;
+        if (faded[b]) begin
+          step[b] = 0;
+        end else begin
+          step[b] = int'($floor(step_real + 0.5));
+          if (step[b] >= 32768) step[b] -= 65536;
+          rec_phase[b] += int'(step[b]);
+          phase_err[b] += e[b];
+          exp.step_checked[b] = !now_taint[b];
+        end
+        if (now_taint[b]) taint[b] = 1;
+      end
+    end
+
+    // Gauge pair, high-pass and output word
+    for (int b = 0; b < int'(length); b++) begin
+      bit good_b = hit[b] && !faded[b];
+      bit pair_good = b >= int'(gauge) && good_b && hit[b-gauge] && !faded[b-gauge];
+      longint y0, u, v, y, x, delta;
+      real ey0;
+      y0 = (exp.hp_reset || !hit[b]) ? 0 : longint'(rec_hp[b]);
+      ey0 = (exp.hp_reset || !hit[b]) ? 0.0 : hp_err[b];
+      if (pair_good) begin
+        delta = longint'(step[b]) - longint'(step[b-gauge]);
+        x = longint'(int'(rec_phase[b] - rec_phase[b-gauge]));
+        u = y0 + delta * 256;
+        v = (k == 0) ? u : u - ((u + (longint'(1) << (k - 1))) >>> k);
+        y = sat(v, -(longint'(1) << 29), (longint'(1) << 29) - 1);
+        w_valid[b] = 1;
+        case (cfg.out_mode)
+          0: begin
+            w[b] = y;
+            w_err[b] = (ey0 + (e[b] + e[b-gauge]) * 256.0) + 1.0;
+            w_taint[b] = taint[b] || taint[b-gauge];
+          end
+          1: begin
+            w[b] = v - y0;
+            w_err[b] = (e[b] + e[b-gauge]) * 256.0 + ((k == 0) ? 0.0 : ey0 / real'(1 << k)) + 1.0;
+            w_taint[b] = now_taint[b] || now_taint[b-gauge];
+          end
+          default: begin
+            w[b] = x;
+            w_err[b] = phase_err[b] + phase_err[b-gauge];
+            w_taint[b] = taint[b] || taint[b-gauge];
+          end
+        endcase
+        hp_err[b] = (ey0 + (e[b] + e[b-gauge]) * 256.0) + 1.0;
+        rec_hp[b] = int'(y);
+      end else begin
+        w_valid[b] = 0;
+        w_taint[b] = now_taint[b] || (b >= int'(gauge) && now_taint[b-gauge]);
+        rec_hp[b] = hit[b] ? int'(y0) : 0;
+        hp_err[b] = hit[b] ? ey0 : 0.0;
+      end
+    end
+
+    // Average, scale and count
+    for (int b = 0; b < int'(length); b++) begin
+      bit valid = b >= int'(navg) - 1;
+      bit care = 1;
+      longint sum = 0;
+      real err = 0.0;
+      int unsigned h = cfg.avg_log2 + cfg.out_shift;
+      longint r;
+      for (int i = 0; i < int'(navg) && b - i >= 0; i++) begin
+        if (!w_valid[b-i]) valid = 0;
+        if (w_taint[b-i]) care = 0;
+        sum += w[b-i];
+        err += w_err[b-i];
+      end
+      if (valid) begin
+        r = (h == 0) ? sum : (sum + (longint'(1) << (h - 1))) >>> h;
+        exp.value[b] = int'(sat(r, -32767, 32767));
+      end else begin
+        exp.value[b] = -32768;
+      end
+      exp.tolerance[b] = int'($ceil(err / real'(longint'(1) << h))) + 1;
+      exp.dont_care[b] = !care;
+      if (!care) exp.invalid_slack++;
+      if (exp.value[b] == -32768 && (exp.reinit || hit[b])) exp.other_invalid++;
+      if (hit[b] && faded[b]) exp.faded++;
+      if (now_taint[b] && hit[b]) exp.faded_slack++;
+      if (ovr[b]) exp.ovr++;
+    end
+
+    // Keep the current samples for the next pulse
+    for (int b = 0; b < int'(length); b++) begin
+      rec_xr[b] = xr[b];
+      rec_xi[b] = xi[b];
+      rec_yr[b] = yr[b];
+      rec_yi[b] = yi[b];
+    end
+    prev_cfg = cfg;
+    armed_fresh = 0;
+    pulses++;
+    return exp;
+  endfunction
+endclass

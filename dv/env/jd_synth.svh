@@ -1,0 +1,190 @@
+// Rayleigh backscatter synthesizer
+
+class jd_synth;
+  typedef struct {
+    int unsigned position;
+    real amplitude;
+    real cycles_per_pulse;
+    real phase;
+  } tone_t;
+
+  typedef struct {
+    int unsigned lo;
+    int unsigned hi;
+  } span_t;
+
+  // Knobs
+  int unsigned fiber_bins = 70000;
+  int unsigned delay_bins = 64;
+  int unsigned gate_bins = 43;
+  real rms_codes = 1500.0;
+  real laser_step_rad = 0.7;
+  bit simple;
+  tone_t tones[$];
+  span_t fades[$];
+
+  // Launches seen, in pin positions
+  longint launches[$];
+  int unsigned pulse_count;
+  real laser_phase;
+
+  local jd_rng rng;
+  local real hx_re[];
+  local real hx_im[];
+  local real hy_re[];
+  local real hy_im[];
+  local real sx_re[];
+  local real sx_im[];
+  local real sy_re[];
+  local real sy_im[];
+  local longint rise;
+  local bit active;
+
+  function new(longint unsigned seed);
+    rng = new(seed);
+    active = 0;
+    pulse_count = 0;
+    laser_phase = 0.0;
+  endfunction
+
+  // Draw the scatterers along the fiber, one per serializer bin
+  function void build();
+    real sigma = rms_codes * 1.4142135623730951 / $sqrt(real'(gate_bins)) / 1.4142135623730951;
+    hx_re = new[fiber_bins];
+    hx_im = new[fiber_bins];
+    hy_re = new[fiber_bins];
+    hy_im = new[fiber_bins];
+    sx_re = new[fiber_bins + 1];
+    sx_im = new[fiber_bins + 1];
+    sy_re = new[fiber_bins + 1];
+    sy_im = new[fiber_bins + 1];
+    for (int m = 0; m < int'(fiber_bins); m++) begin
+      hx_re[m] = simple ? 0.0 : sigma * rng.gauss();
+      hx_im[m] = simple ? 0.0 : sigma * rng.gauss();
+      hy_re[m] = simple ? 0.0 : sigma * rng.gauss();
+      hy_im[m] = simple ? 0.0 : sigma * rng.gauss();
+    end
+    foreach (fades[i])
+      for (int m = int'(fades[i].lo); m < int'(fades[i].hi) && m < int'(fiber_bins); m++) begin
+        hx_re[m] = 0.0;
+        hx_im[m] = 0.0;
+        hy_re[m] = 0.0;
+        hy_im[m] = 0.0;
+      end
+  endfunction
+
+  // Strain phase of the fiber at m for pulse n, each tone acting beyond its position
+  function real strain(int m, int unsigned n);
+    real psi = 0.0;
+    foreach (tones[i])
+      if (m >= int'(tones[i].position))
+        psi += tones[i].amplitude *
+            $sin(6.283185307179586 * tones[i].cycles_per_pulse * real'(n) + tones[i].phase);
+    return psi;
+  endfunction
+
+  // Start the echo of a launch whose edge reaches the pin at pin_rise
+  function void launch(longint pin_rise);
+    real re, im, c, s, psi;
+    launches.push_back(pin_rise);
+    rise = pin_rise;
+    active = 1;
+    laser_phase += laser_step_rad * rng.gauss();
+    if (simple) begin
+      pulse_count++;
+      return;
+    end
+    sx_re[0] = 0.0;
+    sx_im[0] = 0.0;
+    sy_re[0] = 0.0;
+    sy_im[0] = 0.0;
+    for (int m = 0; m < int'(fiber_bins); m++) begin
+      psi = laser_phase + strain(m, pulse_count);
+      c = $cos(psi);
+      s = $sin(psi);
+      sx_re[m+1] = sx_re[m] + hx_re[m] * c - hx_im[m] * s;
+      sx_im[m+1] = sx_im[m] + hx_re[m] * s + hx_im[m] * c;
+      sy_re[m+1] = sy_re[m] + hy_re[m] * c - hy_im[m] * s;
+      sy_im[m+1] = sy_im[m] + hy_re[m] * s + hy_im[m] * c;
+    end
+    pulse_count++;
+  endfunction
+
+  // Complex field at core-port position q for both polarizations
+  function void field(longint q, output real xr, output real xi, output real yr, output real yi);
+    longint d, lo, hi;
+    xr = 0.0;
+    xi = 0.0;
+    yr = 0.0;
+    yi = 0.0;
+    if (!active) return;
+    d = q - rise - longint'(delay_bins);
+    if (d < 0) return;
+    if (simple) begin
+      if (d < longint'(fiber_bins)) begin
+        xr = rms_codes * $cos(laser_phase);
+        xi = rms_codes * $sin(laser_phase);
+        yr = 0.5 * rms_codes * $cos(laser_phase + 1.0);
+        yi = 0.5 * rms_codes * $sin(laser_phase + 1.0);
+      end
+      return;
+    end
+    hi = d + 1;
+    lo = d + 1 - longint'(gate_bins);
+    if (lo < 0) lo = 0;
+    if (hi > longint'(fiber_bins)) hi = longint'(fiber_bins);
+    if (lo >= hi) return;
+    xr = sx_re[hi] - sx_re[lo];
+    xi = sx_im[hi] - sx_im[lo];
+    yr = sy_re[hi] - sy_re[lo];
+    yi = sy_im[hi] - sy_im[lo];
+  endfunction
+endclass
+
+class jd_converter;
+  typedef enum {
+    SRC_SYNTH,
+    SRC_RAMP,
+    SRC_PRBS,
+    SRC_ZERO
+  } source_e;
+
+  source_e source = SRC_SYNTH;
+  real noise_codes = 1.0;
+  real carrier_per_bin = 3.0 / 64.0;
+  jd_synth synth;
+
+  local jd_rng rng;
+
+  function new(longint unsigned seed, jd_synth synth_h);
+    rng = new(seed);
+    synth = synth_h;
+  endfunction
+
+  function logic signed [AdcWidth-1:0] quantize(real value);
+    real r = $floor(value + 0.5);
+    if (r > 8191.0) r = 8191.0;
+    if (r < -8192.0) r = -8192.0;
+    return AdcWidth'($rtoi(r));
+  endfunction
+
+  // Codes of both polarizations at core-port position q
+  function void sample(longint q, output logic signed [AdcWidth-1:0] x, output logic signed [AdcWidth-1:0] y);
+    real xr, xi, yr, yi, c, s, arg;
+    case (source)
+      SRC_ZERO: begin
+        x = '0;
+        y = '0;
+      end
+      default: begin
+        synth.field(q, xr, xi, yr, yi);
+        arg = carrier_per_bin * real'(q);
+        arg = 6.283185307179586 * (arg - $floor(arg));
+        c = $cos(arg);
+        s = $sin(arg);
+        x = quantize(xr * c - xi * s + noise_codes * rng.gauss());
+        y = quantize(yr * c - yi * s + noise_codes * rng.gauss());
+      end
+    endcase
+  endfunction
+endclass

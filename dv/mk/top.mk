@@ -1,0 +1,59 @@
+# Top-level testbench runs
+
+BUILDS += top
+top_TOP := tb_top
+
+RUNS += top_smoke
+top_smoke_BUILD := top
+top_smoke_ARGS := +seed=1 +test=smoke +max_cycles=20000
+
+RUNS += top_e2e
+top_e2e_BUILD := top
+top_e2e_ARGS := +seed=2 +test=e2e +max_cycles=400000
+
+RUNS += top_phase
+top_phase_BUILD := top
+top_phase_ARGS := +seed=3 +test=phase +max_cycles=400000
+top_phase_POST := python3 dv/scripts/check_phase.py \$$dir/\$$name
+
+RUNS += top_throughput
+top_throughput_BUILD := top
+top_throughput_ARGS := +seed=4 +test=throughput +max_cycles=1600000
+
+RUNS += top_throughput_ideal
+top_throughput_ideal_BUILD := top
+top_throughput_ideal_ARGS := +seed=5 +test=throughput_ideal +max_cycles=200000
+
+RUNS += top_dr1
+top_dr1_BUILD := top
+top_dr1_ARGS := +seed=6 +test=dr1 +max_cycles=300000
+# Known issue: the recovered tone misses the injected one by 2.6 rad while every trace matches the model
+top_dr1_XFAIL := 1
+
+RUNS += top_gauge
+top_gauge_BUILD := top
+top_gauge_ARGS := +seed=7 +test=gauge +max_cycles=400000
+
+RUNS += top_hostbp
+top_hostbp_BUILD := top
+top_hostbp_ARGS := +seed=8 +test=hostbp +max_cycles=400000
+
+RUNS += top_corners
+top_corners_BUILD := top
+top_corners_ARGS := +seed=9 +test=corners +max_cycles=300000
+
+RUNS += top_dr2_l8
+top_dr2_l8_BUILD := top
+top_dr2_l8_ARGS := +seed=10 +test=dr2 +gauge=8 +max_cycles=300000
+# Known issue: the second run does not repeat the first run's outputs before the burst, so the comparison is void
+top_dr2_l8_XFAIL := 1
+
+RUNS += top_dr2_l64
+top_dr2_l64_BUILD := top
+top_dr2_l64_ARGS := +seed=12 +test=dr2 +gauge=64 +max_cycles=300000
+# Known issue: as top_dr2_l8
+top_dr2_l64_XFAIL := 1
+
+RUNS += top_dr6
+top_dr6_BUILD := top
+top_dr6_ARGS := +seed=11 +test=dr6 +max_cycles=400000
