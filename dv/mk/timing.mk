@@ -34,3 +34,7 @@ pps_time_ARGS := +test=pps_time +seed=7
 RUNS += ref_dac
 ref_dac_BUILD := timing
 ref_dac_ARGS := +test=ref_dac +seed=8
+
+RUNS += converter
+converter_BUILD := timing
+converter_ARGS := +test=converter +seed=9

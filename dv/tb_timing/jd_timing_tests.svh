@@ -510,6 +510,62 @@ task automatic test_ref_dac();
   end
 endtask
 
+// Converter test patterns and overranged bins
+task automatic test_converter();
+  localparam logic [11:0] RegTpCtrl = 12'h190;
+  localparam logic [11:0] RegTpErrX = 12'h194;
+  localparam logic [11:0] RegTpErrY = 12'h198;
+  localparam logic [11:0] RegCntOverrange = 12'h220;
+  logic [31:0] status, errors_x, errors_y, overranged;
+  bit tp_irq;
+  tfix_t t0;
+
+  // Lock on the ramp, then count injected errors
+  for (int mode = 1; mode <= 2; mode++) begin
+    adc_mode = mode;
+    wr(RegTpCtrl, mode == 2 ? 32'h3 : 32'h1);
+    wr(RegCmd, 32'h10);
+    wait_cycles(200);
+    rd(RegStatus, status);
+    check(status[7] && status[8], $sformatf("pattern %0d: checkers not locked, STATUS 0x%08h", mode,
+                                            status));
+    rd(RegTpErrX, errors_x);
+    rd(RegTpErrY, errors_y);
+    check(errors_x == 0 && errors_y == 0,
+          $sformatf("pattern %0d: %0d and %0d errors on a clean pattern", mode, errors_x, errors_y));
+    clear_irq();
+    inject_errors = 3;
+    wait_cycles(200);
+    rd(RegTpErrX, errors_x);
+    rd(RegTpErrY, errors_y);
+    irq_bit(22, tp_irq);
+    check(errors_x == 3 && errors_y == 3 && tp_irq,
+          $sformatf("pattern %0d: 3 injected errors counted as %0d and %0d, IRQ %0d", mode,
+                    errors_x, errors_y, tp_irq));
+    rd(RegStatus, status);
+    check(status[7] && status[8], $sformatf("pattern %0d: lock lost after single errors", mode));
+  end
+  wr(RegTpCtrl, 0);
+
+  // Full-scale codes overrange every in-window bin
+  adc_mode = 3;
+  wr(RegSerLatency, ser_latency);
+  set_config(10_000, 0, 64, 43, 32'h0010_0000);
+  wr(RegCntOverrange, 0);
+  wr(RegCtrl, 1);
+  arm_after(30_000, t0);
+  wait_launches(4, 200_000);
+  wait_cycles(3000);
+  wr(RegCtrl, 0);
+  wait_cycles(6000);
+  rd(RegCntOverrange, overranged);
+  check(overranged == 64 * launch_dec.rise_cycle.size(),
+        $sformatf("CNT_OVERRANGE %0d after %0d windows of 64 bins", overranged,
+                  launch_dec.rise_cycle.size()));
+  check(last_trailer[95:72] == 64 && last_trailer[127:120] == 8'hE5,
+        $sformatf("trailer overranged count %0d", last_trailer[95:72]));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "launch_grid": test_launch_grid();
@@ -520,6 +576,7 @@ task automatic run_test(string name);
     "apply_checks": test_apply_checks();
     "pps_time": test_pps_time();
     "ref_dac": test_ref_dac();
+    "converter": test_converter();
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       errors++;

@@ -91,8 +91,8 @@ module tb_timing;
   jd_top dut (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .adc_x_i('0),
-      .adc_y_i('0),
+      .adc_x_i(adc_x),
+      .adc_y_i(adc_y),
       .paddr_i(paddr),
       .psel_i(psel),
       .penable_i(penable),
@@ -154,6 +154,15 @@ module tb_timing;
       .irq_o(irq)
   );
 
+  // Converter words
+  logic [1:0][13:0] adc_x;
+  logic [1:0][13:0] adc_y;
+  int adc_mode;
+  logic [13:0] ramp_code;
+  logic [14:0] prbs_history;
+  int inject_errors;
+  logic [127:0] last_trailer;
+
   jd_time_model time_model;
   jd_ser_decoder launch_dec;
   jd_ser_decoder pps_dec;
@@ -203,6 +212,39 @@ module tb_timing;
   // Drive the reference word for the next cycle
   always @(posedge clk) begin
     pps_ref <= ref_src.word(cycle + 1);
+  end
+
+  // Next PRBS-15 code, bit 13 first
+  function automatic logic [13:0] prbs_code();
+    logic [13:0] code;
+    for (int k = 13; k >= 0; k--) begin
+      logic bit_value = prbs_history[13] ^ prbs_history[14];
+      prbs_history = {prbs_history[13:0], bit_value};
+      code[k] = bit_value;
+    end
+    return code;
+  endfunction
+
+  // Drive the converter: zero, ramp, PRBS or full scale
+  always @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [13:0] code;
+      case (adc_mode)
+        1: begin
+          ramp_code = ramp_code + 14'd1;
+          code = ramp_code;
+        end
+        2: code = prbs_code();
+        3: code = 14'h1FFF;
+        default: code = '0;
+      endcase
+      if (inject_errors > 0 && lane == 1) begin
+        code = code ^ 14'h0004;
+        inject_errors--;
+      end
+      adc_x[lane] <= code;
+      adc_y[lane] <= (adc_mode == 3) ? 14'h2000 : code;
+    end
   end
 
   // Answer the memory port: always ready, fixed read latency, OKAY
@@ -264,6 +306,7 @@ module tb_timing;
     end else if (axis.valid) begin
       if (frame_beats == 0 && axis.data[15:0] != 16'hDA5C) bad_magic++;
       if (axis.last) begin
+        last_trailer <= axis.data;
         frame_lengths.push_back(frame_beats + 1);
         frames_seen++;
         frame_beats <= 0;
@@ -442,6 +485,10 @@ module tb_timing;
     frames_seen = 0;
     watchdog_cycles = 3_000_000;
     ser_latency = 5;
+    adc_mode = 0;
+    ramp_code = 14'h1234;
+    prbs_history = 15'h4A5D;
+    inject_errors = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "launch_grid";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
