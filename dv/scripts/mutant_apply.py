@@ -60,11 +60,15 @@ def draw(drawn, first_id):
 
 
 def apply(path, line, old_text, new_text):
+    """Apply a row at its line, or at the nearest line that still reads the same."""
     lines = open(path).read().split("\n")
-    index = int(line) - 1
-    if lines[index].strip() != old_text:
-        print(f"line {line} of {path} no longer reads: {old_text}")
+    matches = [i for i, text in enumerate(lines) if text.strip() == old_text]
+    if not matches:
+        print(f"{path} no longer has the line: {old_text}")
         return 1
+    index = min(matches, key=lambda i: abs(i - (int(line) - 1)))
+    if index != int(line) - 1:
+        print(f"{path}: line moved from {line} to {index + 1}")
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new_text
     open(path, "w").write("\n".join(lines))
