@@ -14,5 +14,6 @@ The block is one synchronous design on ``clk_i``. Its sample path runs from the 
    design/trace_packer
    design/timing
    design/control
+   design/physical
    verification
    design_review

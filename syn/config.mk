@@ -1,29 +1,35 @@
-# OpenROAD flow configuration for Jackdaw-DAS on ASAP7
+# Jackdaw-DAS on ASAP7
 export PLATFORM = asap7
 export DESIGN_NAME ?= jd_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
+# Sources and constraints
 export JD_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES = $(addprefix $(JD_ROOT)/,$(shell grep -v '^\#' $(JD_ROOT)/rtl/jd_top.f))
+export VERILOG_FILES = $(addprefix $(JD_ROOT)/,$(shell grep -v -e '^\#' -e '^ *$$' $(JD_ROOT)/rtl/jd_top.f))
 export SDC_FILE = $(JD_ROOT)/syn/constraint.sdc
 
+# Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 0
+export SYNTH_MEMORY_MAX_BITS = 4096
 
-# Macros of the RAM wrapper
+# Macros behind the RAM wrapper
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
 	$(PLATFORM_DIR)/lef/fakeram_256x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
 	$(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+# Floorplan and placement
 export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.55
+export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP ?= 1

@@ -1,14 +1,15 @@
-# Jackdaw-DAS timing constraints, ASAP7 units of ps
+# Jackdaw-DAS timing constraints
 set clk_period 1875
 set clk_port [get_ports clk_i]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# Inputs and outputs are registered at both ends
+# Port budgets
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
 set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock $data_inputs
 set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock $data_inputs
 set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock [all_outputs]
 
-# The reset is released through the synchronizer, so its input is asynchronous
+# The reset input is asynchronous and is released through the reset synchronizer, so it is
+# not timed from the port. Its release is timed as recovery and removal inside the design.
 set_false_path -from [get_ports rst_ni]

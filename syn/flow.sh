@@ -1,25 +1,136 @@
 #!/usr/bin/env bash
-# Run the OpenROAD flow on the full design or on one unit
+# OpenROAD flow runner
 set -euo pipefail
-stage=$1
+stage=${1:?usage: flow.sh synth|pnr [output folder]}
 out=$(realpath -m "${2:-build/syn}")
-design=${JD_DESIGN:-jd_top}
-root=$(pwd)
+units="jd_adc_capture jd_downconverter jd_phase_demod jd_state_streamer jd_gauge_filter
+  jd_trace_packer jd_time_base jd_pps_servo jd_pulse_scheduler jd_control"
+cores=${NUM_CORES:-4}
+root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
 export TMPDIR=/tmp
 
-mkdir -p "$out/$design"
+# Synthesize the whole design, but lay out unit by unit
 case $stage in
-  synth) targets="synth" ;;
-  pnr) targets="synth floorplan place cts route finish" ;;
-  *) echo "unknown stage $stage"; exit 1 ;;
+  synth) targets="synth"; designs=${JD_DESIGN:-jd_top} ;;
+  pnr) targets="synth floorplan place cts route finish"; designs=${JD_DESIGN:-$units} ;;
+  *) echo "flow: unknown stage $stage" >&2; exit 1 ;;
 esac
 
-# Run each stage and keep the reports outside the repository
-for target in $targets; do
-  echo "== flow: $design $target"
-  make -C "$out/$design" -f "$FLOW_HOME/Makefile" \
+# Write the corner report script
+mkdir -p "$out"
+cat > "$out/jd_timing.tcl" <<'TCL'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design $::env(JD_ODB) $::env(JD_SDC)
+set report $::env(REPORTS_DIR)/jd_timing_$::env(JD_STAGE).txt
+
+# Choose parasitics and clocks for the stage
+switch $::env(JD_STAGE) {
+  synth {
+    # Leave recovery and removal out, because the reset net is not buffered before placement
+    set ::sta_recovery_removal_checks_enabled 0
+  }
+  cts {
+    set_propagated_clock [all_clocks]
+    estimate_parasitics -placement
+  }
+  finish {
+    set_propagated_clock [all_clocks]
+    read_spef $::env(RESULTS_DIR)/6_final.spef
+  }
+  default {
+    error "no timing setup for stage $::env(JD_STAGE)"
+  }
+}
+
+# Report each corner
+set summary {}
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    set worst ""
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} { set worst $slack }
+    }
+    set total 0.0
+    set failing 0
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -slack_max 0 \
+        -group_path_count 10000000 -endpoint_path_count 1] {
+      set slack [get_property $path slack]
+      if {$slack < 0} {
+        set total [expr {$total + $slack}]
+        incr failing
+      }
+    }
+    if {$worst eq ""} { error "no $check path at corner $corner" }
+    lappend summary [format "%s %-5s worst %9.1f ps  total negative %11.1f ps  failing endpoints %d" \
+      $corner $check $worst $total $failing]
+  }
+}
+
+# Separate the paths inside the design from the port budgets
+set internal ""
+foreach path [find_timing_paths -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+    -path_delay max -scenes WC -group_path_count 1] {
+  set internal [get_property $path slack]
+}
+if {$internal eq ""} {
+  lappend summary "WC setup worst register to register: no such path"
+} else {
+  lappend summary [format "WC setup worst register to register %9.1f ps" $internal]
+}
+
+# Count paths from an input straight to an output
+set feedthrough [llength [find_timing_paths -from [all_inputs] -to [all_outputs] -group_path_count 100000 \
+  -endpoint_path_count 1]]
+lappend summary "input to output paths $feedthrough"
+
+set channel [open $report w]
+puts $channel "Design $::env(DESIGN_NAME), stage $::env(JD_STAGE)"
+foreach line $summary { puts $channel $line }
+close $channel
+foreach corner {WC BC} {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -scenes $corner -group_path_count 5 -endpoint_path_count 1 \
+      -fields {fanout} -digits 1 >> $report
+  }
+}
+report_design_area >> $report
+foreach line $summary { puts "timing: $line" }
+TCL
+
+# Run one flow target for one design
+flow() {
+  local design=$1 target=$2
+  shift 2
+  make --no-print-directory -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/config.mk" JD_ROOT="$root" DESIGN_NAME="$design" \
-    WORK_HOME="$out/$design" NUM_CORES="$(nproc)" "$target"
+    WORK_HOME="$out/$design" NUM_CORES="$cores" "$@" "$target"
+}
+
+# Time one stage at both corners
+corners() {
+  local design=$1 name=$2 odb=$3 sdc=$4
+  echo "== flow: $design $name timing at WC and BC"
+  JD_STAGE=$name JD_ODB=$odb JD_SDC=$sdc flow "$design" run \
+    RUN_SCRIPT="$out/jd_timing.tcl" RUN_LOG_NAME_STEM="jd_timing_$name"
+  local report="$out/$design/reports/asap7/$design/base/jd_timing_$name.txt"
+  if [ ! -s "$report" ]; then
+    echo "== flow: $design $name timing report missing" >&2
+    exit 1
+  fi
+}
+
+# Run each design through the stages
+for design in $designs; do
+  for target in $targets; do
+    echo "== flow: $design $target"
+    flow "$design" "$target"
+    case $target in
+      synth) corners "$design" synth 1_synth.odb 1_synth.sdc ;;
+      cts) corners "$design" cts 4_cts.odb 4_cts.sdc ;;
+      finish) corners "$design" finish 6_final.odb 6_final.sdc ;;
+    esac
+  done
+  echo "== flow: $design reports in $out/$design/reports/asap7/$design/base"
 done
-echo "== flow: reports in $out/$design/reports"
