@@ -121,6 +121,8 @@ module jd_pulse_scheduler (
   logic [31:0] count_frac;
   logic veto;
   logic launch;
+  logic overdue;
+  logic index_step;
   logic spacing_ok;
 
   // Launch spacing
@@ -402,6 +404,13 @@ module jd_pulse_scheduler (
 
   assign launch = hit && armed_q && !sched_cmd_i.disarm;
 
+  // Count a grid point from registers only
+  // The index ignores the disarm and arm inputs, because a select from a port ahead of the 48-bit
+  // increment fails slow-corner timing. Its value is used only at a launch, and it is held at 0
+  // while disarmed, so the result is the same.
+  assign overdue = count_ns[31] && !(count_carry && (&count_ns));
+  assign index_step = armed_q && (hit || overdue);
+
   // Track the armed state, the grid index and the spacing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -419,14 +428,15 @@ module jd_pulse_scheduler (
       end
       if (arm_done) begin
         first_q   <= 1'b1;
-        index_q   <= '0;
         skip_op_q <= launch_op_q;
       end else if (launch) begin
         first_q <= 1'b0;
-        index_q <= index_q + 1'b1;
         skip_op_q <= launch_op_q;
         last_bin_q <= hit_bin;
-      end else if (skip && armed_q) begin
+      end
+      if (!armed_q) begin
+        index_q <= '0;
+      end else if (index_step) begin
         index_q <= index_q + 1'b1;
       end
       if (launch) begin
@@ -601,6 +611,7 @@ module jd_pulse_scheduler (
   `JD_SCHED_ASSERT(a_launch_in_range,
                    launch |-> (count_ns[31:4] == '0 || (&count_ns && count_carry)))
   `JD_SCHED_ASSERT(a_skip_not_launch, !(skip && hit))
+  `JD_SCHED_ASSERT(a_index_step, armed_q |-> index_step == (hit || skip))
   `JD_SCHED_ASSERT(a_after_launch, $past(launch) |-> !count_ns[31])
   `JD_SCHED_ASSERT(a_alt_armed, alt_pending_q |-> armed_q)
   `JD_SCHED_ASSERT(a_arm_once, arm_done |-> !armed_q)

@@ -41,9 +41,12 @@ module jd_tb_pulse_word (
   assign room = LeftWidth'(SerBins) - LeftWidth'(bin_i);
 
   // Start a pulse at its bin or continue the one in progress
+  // Cut a pulse still in progress one bin short of the new edge, so that the edge always rises.
+  // An edge in bin 0 needs the last bin of the previous word, which has already left here.
   always_comb begin
     if (start_i) begin
       word   = low_ones(span + LeftWidth'(bin_i)) & ~low_ones(LeftWidth'(bin_i));
+      word   = word | (low_ones(left_q) & (low_ones(LeftWidth'(bin_i)) >> 1));
       left_d = (span > room) ? span - room : '0;
     end else begin
       word   = low_ones(left_q);
@@ -63,6 +66,7 @@ module jd_tb_pulse_word (
 
   // Invariants
   `JD_PW_ASSERT(a_edge_bin, start_i && width_i != '0 |=> word_o[$past(bin_i)])
+  `JD_PW_ASSERT(a_edge_rises, start_i && bin_i != '0 |=> !word_o[$past(bin_i)-1])
   `JD_PW_ASSERT(a_left_bound, left_q <= LeftWidth'(16'hFFFF))
 
   `undef JD_PW_ASSERT

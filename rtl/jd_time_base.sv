@@ -82,6 +82,7 @@ module jd_time_base (
   logic phase_zero;
   logic [NsWidth-1:0] phase_base;
   logic phase_carry_in;
+  logic pps_start;
   logic [SerBins-1:0] pps_word;
   logic unused;
 
@@ -272,10 +273,12 @@ module jd_time_base (
       .value_frac_o(x_unused[37:6])
   );
 
+  assign pps_start = x_hit && pps_on_q && tb_regs_i.pps_width != '0;
+
   jd_tb_pulse_word u_pps_word (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .start_i(x_hit && pps_on_q && tb_regs_i.pps_width != '0),
+      .start_i(pps_start),
       .bin_i  (x_bin),
       .width_i(tb_regs_i.pps_width),
       .word_o (pps_word)
@@ -325,11 +328,16 @@ module jd_time_base (
   end
 
   // Register the port word
+  // A pulse that runs into the next edge ends one bin early. For an edge in bin 0 that bin is
+  // the last one of the word before, which is still in this register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pps_out_ser_o <= '0;
     end else begin
       pps_out_ser_o <= pps_word;
+      if (pps_start && x_bin == '0) begin
+        pps_out_ser_o[SerBins-1] <= 1'b0;
+      end
     end
   end
 
@@ -351,7 +359,9 @@ module jd_time_base (
   `JD_TB_ASSERT(a_carry_flag,
                 carry_q == (({1'b0, time_q.frac} + {1'b0, addend3_q.frac}) >= 33'h1_0000_0000))
   `JD_TB_ASSERT(a_step_notice, step_o.valid |-> busy)
-  `JD_TB_ASSERT(a_phase_range, !phase_on_q || ref_phase_ns_o < phase_interval_q)
+  `JD_TB_ASSERT(a_pps_edge_rises, pps_start && x_bin == '0 |=> !pps_out_ser_o[SerBins-1])
+  // The phase port lags the interval register by one cycle, so it is checked against the last one
+  `JD_TB_ASSERT(a_phase_range, !$past(phase_on_q) || ref_phase_ns_o < $past(phase_interval_q))
 
   `undef JD_TB_ASSERT
 

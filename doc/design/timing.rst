@@ -47,7 +47,9 @@ The event decision is made one cycle ahead. The unit compares eight times the co
 
 A load sets the count to a value and the decision register to that value's own placement, which is computed one cycle earlier with the multiples 0 to 8A. This is what lets the time base switch the PPS and phase countdowns to the new time exactly at the first word that the new time affects.
 
-The PPS countdown runs two cycles ahead of the port and includes SER_LATENCY bins, so its event cycle is two cycles before the word and the pulse generator and the port register fill those two cycles. The phase countdown runs one cycle ahead, so the registered phase output matches ``time_o`` in every cycle. Its phase is formed as R - count with a single 30-bit add, with R - 1 held in a register for the one case that needs it.
+The PPS countdown runs two cycles ahead of the port and includes SER_LATENCY bins, so its event cycle is two cycles before the word and the pulse generator and the port register fill those two cycles. The phase countdown runs one cycle ahead, so the registered phase output matches ``time_o`` in every cycle. Its phase is formed as R - count with a single 30-bit add, with R - 1 held in a register for the one case that needs it. The interval register changes one cycle before the phase port does, so the range assertion on the port compares with the interval of the cycle before.
+
+``jd_tb_pulse_word`` turns an event and its bin into the high bins of the serializer words. At short intervals a long PPS can still be high when the next edge comes. The generator then keeps the old pulse only up to two bins before the new edge. For an edge in bin 0 the bin to clear is bin 7 of the previous word, which has already left the generator, so the time base clears it in the port register.
 
 Pulse scheduler
 ---------------
@@ -72,7 +74,7 @@ PPS servo front end
 Adds wider than 32 bits
 -----------------------
 
-The rule of one 32-bit add per stage is kept on every per-cycle path of the counter and the countdowns. These adds and compares are wider. They are the first places to look when slow-corner timing is run, which has not yet been done.
+The rule of one 32-bit add per stage is kept on every per-cycle path of the counter and the countdowns. These adds and compares are wider.
 
 ===========================================  =====  ================================================
 Path                                         Bits   Note
@@ -81,9 +83,21 @@ Time counter carry look-ahead                34     Register to register, in par
 Countdown placement compare                  43     Nine compares in parallel, upper bits gated by a zero check
 Addend multiples                             45     Changes only with ADDEND
 Lead multiplier accumulator                  45     Changes only with ADDEND and the latencies
+Lead round-up in the step sequence           45     Once per step or resynchronization
 Descriptor and timestamp offsets             45     Once per launch or reference pulse
 Spacing divider                              37     One compare and subtract per cycle for 28 cycles
 ===========================================  =====  ================================================
+
+The slow-corner results below come from ``make synth`` with JD_DESIGN set to the unit, after synthesis with ideal clocks and with inputs and outputs given 30 % of the 1,875 ps period. Neither unit has a failing endpoint. The lead round-up is the worst path of the time base, and none of the other paths above is among the five worst paths of its unit.
+
+==================  ===============  ===============  ==========================================================
+Unit                WC setup (ps)    BC setup (ps)    Worst WC path
+==================  ===============  ===============  ==========================================================
+jd_time_base        393.7            980.9            Round-up of the output lead in the step sequence (45 bits)
+jd_pulse_scheduler  322.8            840.6            ``step_i`` port to the scheduler countdown's step operand
+==================  ===============  ===============  ==========================================================
+
+The scheduler's grid index is a 48-bit increment. It is enabled from registers only and held at 0 while the scheduler is disarmed, because an enable from the disarm or arm inputs was placed ahead of its carry chain by synthesis and failed by 134 ps.
 
 Known limitations
 -----------------
@@ -91,4 +105,5 @@ Known limitations
 * The servo loop, lock detection, holdover, the acceptance window and the doubled and missing checks are not built. The front end reports timestamps and glitches only.
 * A step that reaches the scheduler while it is adding periods for passed grid points is applied late, and a grid point decided in between is skipped, as stated in the interface specification.
 * A change of ADDEND or SER_LATENCY while the scheduler is armed is not applied to its countdown, and one during a step makes the step inaccurate.
-* The units are exercised by the top-level timing tests, and by no unit testbench of their own. Slow-corner timing (``make synth``) has not been run for them.
+* The units are exercised by the top-level timing tests, and by no unit testbench of their own.
+* Slow-corner timing has been run after synthesis only. Placement, routing and the timing of the reset release have not been run for these units.

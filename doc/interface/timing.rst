@@ -32,7 +32,7 @@ Every output is driven from a register.
 Counting
 ~~~~~~~~
 
-Time is 48-bit seconds, 30-bit nanoseconds (0 to 10^9 - 1) and a 32-bit fraction in 2^-32 ns. In every cycle c without a step, T(c+1) = T(c) + A(c - 3), where A(c - 3) is the addend that was on ``tb_regs_i`` three cycles earlier. The fraction carries into the nanoseconds and the nanoseconds roll over into the seconds at 10^9. The seconds wrap modulo 2^48. Counting the first cycle after reset as cycle 0, T is 0 in cycles 0 to 3 and advances from then on. T(c) is the time of bin 0 of the words on the serializer ports in cycle c, so bin j of that word is at T(c) + j·A/8 on the block's port timeline.
+Time is 48-bit seconds, 30-bit nanoseconds (0 to 10^9 - 1) and a 32-bit fraction in 2^-32 ns. In every cycle c without a step, T(c+1) = T(c) + A(c - 3), where A(c - 3) is the addend that was on ``tb_regs_i`` three cycles earlier. The fraction carries into the nanoseconds and the nanoseconds roll over into the seconds at 10^9. The seconds wrap modulo 2^48. After reset T is 0 in exactly the four cycles R to R + 3, where R is the first cycle after reset as defined in the sample path section, and T(R + 4) = A. With a constant ADDEND and no step, T(R + 3 + n) = n·A. T(c) is the time of bin 0 of the words on the serializer ports in cycle c, so bin j of that word is at T(c) + j·A/8 on the block's port timeline.
 
 ADDEND must lie from 1 ns to below 8 ns. Change it only while the scheduler is disarmed and no step is in progress, because the scheduler's countdown and a pending step both assume the addend that was current when they started. A change during a step makes the stepped time wrong by up to 64 times the change.
 
@@ -68,7 +68,7 @@ The output PPS marks every reference boundary, that is, every time B whose nanos
 
    T(c) + (j + SER_LATENCY)·A/8  <=  B - e  <  T(c) + (j + 1 + SER_LATENCY)·A/8
 
-where e is below 2^-32 ns and comes from rounding the lead up to the fraction's resolution. The edge leaves the external serializer's pin at most one bin before B and never after it. The output stays high for PPS_WIDTH bins from the edge, across word boundaries, and is low otherwise. PPS_WIDTH 0 sends no PPS. PPS_WIDTH must be less than the interval in bins. A boundary that a forward step jumps over is not marked, and a boundary that a backward step passes again is marked again.
+where e is below 2^-32 ns and comes from rounding the lead up to the fraction's resolution. The edge leaves the external serializer's pin at most one bin before B and never after it. The output stays high for PPS_WIDTH bins from the edge, across word boundaries, and is low otherwise. PPS_WIDTH 0 sends no PPS. The bin before every edge is low, so a pulse that would reach the next edge ends one bin before it. This happens at short intervals, for example with the reset PPS_WIDTH of 4,267 bins and a REF_INTERVAL of 1,000 ns, whose edges are 4,266 or 4,267 bins apart at the product addend. A boundary that a forward step jumps over is not marked, and a boundary that a backward step passes again is marked again.
 
 Pulse scheduler
 ---------------
@@ -117,16 +117,20 @@ Launch descriptor
 
 ``launch_desc_o`` is valid for one cycle, three cycles after ``launch_o.valid``, with the same ring index. Its time is taken from T(c) of the launch cycle c, so it is right also for a launch next to a step.
 
+In the table, P = T(c) + (j + SER_LATENCY)·A/8 is the exact start of the edge's serializer bin at the pin, before any rounding.
+
 ================  ===========================================================================
 Field             Value
 ================  ===========================================================================
 pulse_index       Grid index k
-sec, ns           Time of the edge at the serializer pin, T(c) + (j + SER_LATENCY)·A/8, rounded down to the ns
-residual          t_k - e minus that time in 2^-16 ns, rounded down, 0 to one bin
+sec, ns           P rounded down to the ns
+residual          (t_k - e) - P in 2^-16 ns, rounded down
 locked            ``servo_status_i.locked`` in the launch decision cycle
 holdover          ``servo_status_i.holdover`` in the launch decision cycle
 ref_lost          ``servo_status_i.ref_lost`` in the launch decision cycle
 ================  ===========================================================================
+
+The residual is the grid time less the start of the edge's serializer bin, as in the trace header, and it is not measured from the rounded time in sec and ns. By the launch rule it lies from 0 to below A/8, which is 0 to 15,359 at the product addend. The grid time is therefore P plus the residual, to within 2^-16 ns.
 
 Arming
 ~~~~~~
