@@ -1,0 +1,8 @@
+-f rtl/jd_sim_models.f
+-f rtl/jd_top.f
++incdir+dv/env
++incdir+dv/tb_gauge
+dv/env/jd_regs_pkg.sv
+dv/env/jd_env_pkg.sv
+dv/tb_gauge/jd_gauge_pkg.sv
+dv/tb_gauge/tb_gauge.sv
