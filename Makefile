@@ -58,7 +58,7 @@ test:
 
 $(BUILD)/runs/%.result:
 	@bash dv/scripts/run.sh $* $(BUILD)/sim/$($*_BUILD)/V$($*_BUILD) "$($*_ARGS)" "$($*_XFAIL)" \
-	  "$($*_POST)" $(BUILD)/runs
+	  '$($*_POST)' $(BUILD)/runs
 
 # Single run by name: make run-NAME
 run-%:

@@ -38,3 +38,7 @@ ref_dac_ARGS := +test=ref_dac +seed=8
 RUNS += converter
 converter_BUILD := timing
 converter_ARGS := +test=converter +seed=9
+
+RUNS += launch_subbin_step
+launch_subbin_step_BUILD := timing
+launch_subbin_step_ARGS := +test=launch_subbin_step +seed=10

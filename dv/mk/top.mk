@@ -14,7 +14,7 @@ top_e2e_ARGS := +seed=2 +test=e2e +max_cycles=400000
 RUNS += top_phase
 top_phase_BUILD := top
 top_phase_ARGS := +seed=3 +test=phase +max_cycles=400000
-top_phase_POST := python3 dv/scripts/check_phase.py \$$dir/\$$name
+top_phase_POST := python3 dv/scripts/check_phase.py $$dir/$$name
 
 RUNS += top_throughput
 top_throughput_BUILD := top

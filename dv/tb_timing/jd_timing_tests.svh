@@ -9,12 +9,13 @@ task automatic wait_launches(int count, longint limit);
 endtask
 
 // Command a time step and track it in the model
-task automatic do_step(longint delta_ns, output longint bracket_lo, output longint bracket_hi);
+task automatic do_step(longint delta_ns, output longint bracket_lo, output longint bracket_hi,
+                       input logic [31:0] delta_frac = 0);
   tfix_t prior, value, delta;
   longint c_before, c_read, c_last;
   logic [63:0] sec_part;
   longint ns_part;
-  delta = tfix_t'(delta_ns) <<< 32;
+  delta = (tfix_t'(delta_ns) <<< 32) + tfix_t'(delta_frac);
   read_time(prior, c_before);
   check(prior == time_model.at(c_before),
         $sformatf("time %s before the step, model %s", tfix_str(prior),
@@ -24,7 +25,7 @@ task automatic do_step(longint delta_ns, output longint bracket_lo, output longi
   wr(RegStepSecLo, sec_part[31:0]);
   wr(RegStepSecHi, {16'h0, sec_part[47:32]});
   wr(RegStepNs, 32'(ns_part) & 32'h7FFF_FFFF);
-  wr(RegStepFrac, 0);
+  wr(RegStepFrac, delta_frac);
   wr(RegCmd, 32'h8);
 
   // Poll the time until the step shows
@@ -207,6 +208,47 @@ task automatic test_launch_steps();
     wait_cycles(30_000);
     check(launch_dec.rise_cycle.size() == prior, "launch after the disarming step");
   end
+  wr(RegCtrl, 0);
+endtask
+
+// A forward step of exactly one bin at a period of whole bins skips one grid point
+task automatic test_launch_subbin_step();
+  tfix_t t0;
+  tfix_t period = (tfix_t'(10_001) <<< 32) + tfix_t'(32'h4000_0000);
+  longint min_spacing = longint'((tfix_t'(8) * period) / Addend);
+  int indices[$];
+  logic [31:0] skipped;
+  wr(RegSerLatency, ser_latency);
+  set_config(10_001, 32'h4000_0000, 32, 43, 32'h0010_0000);
+  wr(RegCtrl, 1);
+  wr(RegCntLaunchSkipped, 0);
+  arm_after(30_000, t0);
+  wait_launches(3, 200_000);
+  wait_cycles(2000);
+  begin
+    longint l, h;
+    do_step(0, l, h, 32'h3C00_0000);
+  end
+  wait_launches(6, 200_000);
+  for (int e = 0; e < launch_dec.rise_cycle.size(); e++) begin
+    tfix_t pin = pin_time(launch_dec.rise_cycle[e], launch_dec.rise_bin[e], ser_latency);
+    longint k = longint'((pin - t0 + period - 1) / period);
+    tfix_t early = t0 + tfix_t'(k) * period - pin;
+    check(early >= 0 && early < time_model.bin() + 1,
+          $sformatf("launch %0d at %s, %s before grid %0d", e, tfix_str(pin), tfix_str(early), k));
+    if (e > 0) begin
+      longint spacing = 8 * (launch_dec.rise_cycle[e] - launch_dec.rise_cycle[e-1])
+          + launch_dec.rise_bin[e] - launch_dec.rise_bin[e-1];
+      check(spacing >= min_spacing, $sformatf("launch %0d only %0d bins after the previous one",
+                                              e, spacing));
+    end
+    indices.push_back(int'(k));
+  end
+  check(indices.size() >= 4 && indices[3] == 4,
+        $sformatf("after a one-bin step the fourth launch is grid point %0d, expected 4",
+                  indices.size() >= 4 ? indices[3] : -1));
+  rd(RegCntLaunchSkipped, skipped);
+  check(skipped == 1, $sformatf("CNT_LAUNCH_SKIPPED %0d, expected 1", skipped));
   wr(RegCtrl, 0);
 endtask
 
@@ -577,6 +619,7 @@ task automatic run_test(string name);
     "pps_time": test_pps_time();
     "ref_dac": test_ref_dac();
     "converter": test_converter();
+    "launch_subbin_step": test_launch_subbin_step();
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       errors++;
