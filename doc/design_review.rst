@@ -16,22 +16,22 @@ The architecture was reviewed before design work by reviewers who had only the r
      - At a 10 us period, which is not a multiple of the 3.75 ns bin, a window snapped to a fixed slot placed bin b 0, 1.33 or 2.67 ADC samples after its launch in a three-pulse cycle, so the conjugate product compared different speckle.
      - high
      - The window start's position within its slot (alignment phase, 0 to 15 serializer bins) selects one of 16 matched-filter phases, so bin b is centred offset + 4b ADC samples after its own launch edge.
-     - ``dr1`` (recovered tone and bin-0 delay per trace)
+     - ``top_dr1`` (recovered tone and bin-0 delay per trace)
    * - DR-2
      - A late, stale or faded partner bin b-L gave Δ = δ(b) - 0, which entered bin b's high-pass state and was output unflagged for about 2^k pulses.
      - high
      - The delay line carries valid and faded bits. When b or b-L is bad, b outputs the invalid code and y is written back unchanged.
-     - ``dr2`` (latency burst with L = 8 and 64, fades)
+     - ``top_dr2_l8``, ``top_dr2_l64`` and ``gauge_dr2`` (latency bursts with L = 8 and 64, fades)
    * - DR-3
      - A persistent write error or a write stall longer than the buffer let the 4-bit tag alias after 16 failed writes, so a 17-pulse-old record was accepted.
      - high
      - A 4,096-bit failed-write map, set on drop or B error and cleared on OKAY. A read of a marked burst is stale whatever its tag.
-     - ``streamer_dr3_berr``, ``streamer_dr3_awstall``
+     - ``streamer_dr3_slverr``, ``streamer_dr3_awready``
    * - DR-4
      - A forward step of 0.6 P shortened a launch interval below the round trip, and a step of 2.5 P left the countdown negative and launched on consecutive cycles.
      - high
      - Grid points too close to the previous launch are skipped and counted. A negative remainder adds P once per cycle with launches suppressed. A step beyond range disarms with an interrupt.
-     - ``launch_steps``
+     - ``launch_steps``, ``launch_subbin_step``
    * - DR-5
      - After disable, new set, enable and arm, the first pulse ran on an unchecked ring entry at the old state base and the old period.
      - high
@@ -41,22 +41,22 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Reset after beat 6 of a 16-beat write burst made the memory attribute the next burst's beats to the old one, so later records landed 20 bins off with a valid tag.
      - high
      - The AXI partners are reset with the block. A reset of the block alone follows a drain to IDLE. A reset mid-trace ends the frame without TLAST.
-     - ``dr6``, ``streamer_drain``
+     - ``top_dr6``, ``streamer_drain``, ``streamer_reset_mid``
    * - DR-7
      - The countdown and the time base needed a 51 to 62-bit compare and add in a one-cycle recurrence, and a step chained four carry chains.
      - medium
      - Fraction and integer parts held apart with a registered carry, decisions one cycle ahead, steps precomputed and loaded at a known cycle.
-     - ``make synth`` timing of the time base and the scheduler
+     - ``make synth`` of ``jd_time_base`` and ``jd_pulse_scheduler`` (slow-corner setup slack after synthesis, in the physical design section)
    * - DR-8
      - A 24-bit high-pass state at k = 10 stuck at 511 LSB when the fiber went quiet.
      - medium
      - Stored samples reduced to 15 bits, state widened to 30 bits with 8 fraction bits, leak rounded to nearest, y saturated, k from 4 to 16.
-     - ``dr8`` (impulse and 10^4 quiet pulses, SciPy lfilter cross-check)
+     - ``dr8_k10`` and ``dr8_k16`` (impulse and 2,000 quiet pulses, SciPy lfilter cross-check). The full 10^4 pulses run by name as ``dr8_k10_long`` and ``dr8_k16_long``, outside ``make test``.
    * - DR-9
      - The formal property "written exactly once" failed within a few bursts because full buffers drop write bursts.
      - medium
      - Two property sets: one with no memory assumption (order, no duplicate, every missing record in a counted burst), and exactly-once under stated latency and stall bounds with the depth stated.
-     - Streamer assertions in every streamer run. The SymbiYosys proof is not built yet (known issue).
+     - Streamer assertions in every streamer run, and ``make formal``, a bounded check of the streamer (depth in the streamer model section). The unbounded exactly-once proofs are not written yet (known issue).
    * - DR-10
      - A trace selection reaching past the window left samples due at the end of the pulse, so the packer misframed or hung.
      - medium
@@ -71,27 +71,27 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A write-stall run longer than about 190 cycles filled a 2 KB write buffer and dropped bursts at ordinary refresh lengths.
      - medium
      - Write buffer of 8 KB (16 bursts, 1.9 us), stall model of 30 % of cycles drawn per cycle plus directed long stalls.
-     - ``streamer_dr12``
+     - ``streamer_dr12_1us``, ``streamer_dr12_3us``
    * - DR-13
      - The throughput target counted the invalid codes of the reinitialized first pulse and of gauge-edge bins, so it could never pass.
      - medium
      - Streamer-invalidated bins have their own trailer field and counters, and the target counts only them over four full pulses after one warm-up pulse.
-     - ``throughput``, ``throughput_ideal``
+     - ``top_throughput``, ``top_throughput_ideal``
    * - DR-14
      - The reference edge was timestamped two cycles late and the PPS and launch words spent a register and a serializer word before the pin, so PPS out minus reference was +7.5 ns and every launch 16 bins late.
      - high
      - The internal input and output latencies are stated, two registers hold the external latencies, timestamps are corrected by the input total and the PPS and launch logic lead by the output total.
-     - ``launch_grid``, ``pps_out``, ``ref_ts``
+     - ``launch_grid``, ``pps_time``, ``ref_dac``, and the launch and PPS edge checks of ``top_e2e``
    * - R2-1
      - With the high-pass bypassed and strain rate selected, a steady Δ drove y into saturation after about 40,200 pulses, and strain rate (y minus old y) then read 0 while marked valid.
      - high
      - Strain rate is the unsaturated update minus the old y, so in bypass it always equals Δ. Only the value written to the record saturates.
-     - ``gauge`` (strain rate with y held at saturation)
+     - ``strain_saturation``
    * - R2-2
      - A forward time step under one cycle moved a launch 1 ns early, within the old "less one cycle" allowance, so two full windows needed the same bin slot.
      - high
      - The skip rule compares in serializer bins: a grid point fewer than floor(8·P/addend) bins after the previous launch is skipped.
-     - ``launch_steps`` (1 ns forward step with a full window)
+     - ``launch_fullwindow`` (1 ns forward step with back-to-back full windows)
    * - R2-3
      - A shorter period applied while a longer window was open made the next launch come before the old window closed, and the scheduler and the model could read the rule differently.
      - medium
@@ -101,9 +101,9 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A trace header could be written into a stalled trace that still owed samples and its trailer.
      - high
      - A trace starts only if the previous trailer is queued and the header fits, otherwise it is skipped and counted. The assertion requires closure before the next header.
-     - ``hostbp``
+     - ``hostbp``, ``top_hostbp``
    * - R2-5
      - An old write's OKAY cleared the failed-write bit set by later drops of the same burst, so a record 17 pulses old was accepted as HIT.
      - high
      - A drop of a burst marks any older pending write of that burst as superseded, and a superseded write's OKAY leaves the bit set.
-     - ``streamer_superseded``
+     - ``streamer_superseded``, ``streamer_superseded_aw``
