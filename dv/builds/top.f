@@ -4,6 +4,9 @@
 +incdir+dv/tb_top
 dv/env/jd_regs_pkg.sv
 dv/env/jd_env_pkg.sv
+dv/tb_top/tb_top_if.sv
+dv/tb_top/jd_top_tests_pkg.sv
 dv/tb_top/tb_top.sv
-// Compile the testbench without optimization: gcc at -O1 spends over 15 minutes on its coroutine code
--CFLAGS -O0
+// Compile at -O1 and keep the test sequences in class methods: module tasks with timing controls are inlined
+// into one coroutine that gcc at -O1 takes over 15 minutes to compile
+-CFLAGS -O1

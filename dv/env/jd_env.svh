@@ -81,8 +81,10 @@ class jd_env;
     // Decode the pins of the word that was on the port during the last cycle
     launch_pin.tick(launch_word, cycle - 1);
     pps_pin.tick(pps_out_word, cycle - 1);
+
+    // Keep words sampled in reset from the synthesizer, so its pulse count and draws start at the first launch
     while (launches_seen < launch_pin.rises.size()) begin
-      synth.launch(launch_pin.rises[launches_seen]);
+      if (!rst_active) synth.launch(launch_pin.rises[launches_seen]);
       launches_seen++;
     end
 

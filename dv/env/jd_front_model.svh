@@ -20,9 +20,13 @@ class jd_front_model;
   longint c0;
   int unsigned align;
 
+  // Gaussian template of full width at half maximum gate_bins instead of the gate, to match a smooth pulse
+  bit smooth;
+
   // Fill every phase of one set from a pulse envelope of the given width in serializer bins
   function void make_coefficients(int unsigned set, int unsigned gate_bins, real scale);
     real half = real'(gate_bins) / 32.0;
+    real sigma = real'(gate_bins) / 16.0 / 2.3548200450309493;
     for (int a = 0; a < 16; a++)
       for (int t = 0; t < 32; t++) begin
         real tau = 16.0 - real'(t) - real'(a) / 16.0;
@@ -30,6 +34,7 @@ class jd_front_model;
         real wv = half + 0.5 - mag;
         if (wv > 1.0) wv = 1.0;
         if (wv < 0.0) wv = 0.0;
+        if (smooth) wv = $exp(-tau * tau / (2.0 * sigma * sigma));
         coef[set][a][t] = int'($floor(scale * wv + 0.5));
       end
   endfunction

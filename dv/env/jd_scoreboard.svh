@@ -30,6 +30,13 @@ class jd_scoreboard;
     // Header fields
     if (tr.pulse_index != pulse_index) error($sformatf("%s: header pulse index %0d", who, tr.pulse_index));
     if (tr.flags[3] != exp.reinit) error($sformatf("%s: reinit flag %0d, expected %0d", who, tr.flags[3], exp.reinit));
+
+    // Expect locked, holdover and reference lost at 0, because the servo loop is not built in this release
+    if (tr.flags[2:0] != 3'b000)
+      error($sformatf("%s: locked, holdover, reference lost flags %03b, expected 000", who, tr.flags[2:0]));
+    if (tr.flags[7:5] != 3'b000) error($sformatf("%s: reserved flag bits %03b, expected 000", who, tr.flags[7:5]));
+
+    // Skip the high-pass reset flag of a reinitialized pulse, which the specification leaves open
     if (!exp.reinit && tr.flags[4] != exp.hp_reset)
       error($sformatf("%s: high-pass reset flag %0d, expected %0d", who, tr.flags[4], exp.hp_reset));
     if (check_align && tr.align != align) error($sformatf("%s: alignment phase %0d, expected %0d", who, tr.align, align));

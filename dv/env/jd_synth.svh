@@ -20,6 +20,10 @@ class jd_synth;
   real rms_codes = 1500.0;
   real laser_step_rad = 0.7;
   bit simple;
+
+  // Gaussian pulse of full width at half maximum gate_bins instead of the bare gate
+  bit smooth;
+
   tone_t tones[$];
   span_t fades[$];
 
@@ -37,6 +41,10 @@ class jd_synth;
   local real sx_im[];
   local real sy_re[];
   local real sy_im[];
+  local real fx_re[];
+  local real fx_im[];
+  local real fy_re[];
+  local real fy_im[];
   local longint rise;
   local bit active;
 
@@ -107,7 +115,38 @@ class jd_synth;
       sy_re[m+1] = sy_re[m] + hy_re[m] * c - hy_im[m] * s;
       sy_im[m+1] = sy_im[m] + hy_re[m] * s + hy_im[m] * c;
     end
+    if (smooth) shape();
     pulse_count++;
+  endfunction
+
+  // Convolve the rotated scatterers with the Gaussian pulse, centred where the gate would be
+  local function void shape();
+    real sigma = real'(gate_bins) / 2.3548200450309493;
+    real centre = real'(gate_bins - 1) / 2.0;
+    int reach = int'($ceil(4.0 * sigma));
+    int first = int'($floor(centre)) - reach;
+    int count = 2 * reach + 2;
+    int length = int'(fiber_bins) + int'(gate_bins) + reach + 1;
+    real weight[];
+    real norm = $sqrt(real'(gate_bins) / (sigma * 1.7724538509055159));
+    weight = new[count];
+    foreach (weight[j]) begin
+      real offset = real'(first + j) - centre;
+      weight[j] = norm * $exp(-offset * offset / (2.0 * sigma * sigma));
+    end
+    fx_re = new[length];
+    fx_im = new[length];
+    fy_re = new[length];
+    fy_im = new[length];
+    for (int d = 0; d < length; d++)
+      for (int j = 0; j < count; j++) begin
+        int m = d - first - j;
+        if (m < 0 || m >= int'(fiber_bins)) continue;
+        fx_re[d] += weight[j] * (sx_re[m+1] - sx_re[m]);
+        fx_im[d] += weight[j] * (sx_im[m+1] - sx_im[m]);
+        fy_re[d] += weight[j] * (sy_re[m+1] - sy_re[m]);
+        fy_im[d] += weight[j] * (sy_im[m+1] - sy_im[m]);
+      end
   endfunction
 
   // Complex field at core-port position q for both polarizations
@@ -126,6 +165,15 @@ class jd_synth;
         xi = rms_codes * $sin(laser_phase);
         yr = 0.5 * rms_codes * $cos(laser_phase + 1.0);
         yi = 0.5 * rms_codes * $sin(laser_phase + 1.0);
+      end
+      return;
+    end
+    if (smooth) begin
+      if (d < longint'(fx_re.size())) begin
+        xr = fx_re[d];
+        xi = fx_im[d];
+        yr = fy_re[d];
+        yi = fy_im[d];
       end
       return;
     end

@@ -27,8 +27,6 @@ top_throughput_ideal_ARGS := +seed=5 +test=throughput_ideal +max_cycles=200000
 RUNS += top_dr1
 top_dr1_BUILD := top
 top_dr1_ARGS := +seed=6 +test=dr1 +max_cycles=300000
-# Known issue: the recovered tone misses the injected one by 2.6 rad while every trace matches the model
-top_dr1_XFAIL := 1
 
 RUNS += top_gauge
 top_gauge_BUILD := top
@@ -45,14 +43,10 @@ top_corners_ARGS := +seed=9 +test=corners +max_cycles=300000
 RUNS += top_dr2_l8
 top_dr2_l8_BUILD := top
 top_dr2_l8_ARGS := +seed=10 +test=dr2 +gauge=8 +max_cycles=300000
-# Known issue: the second run does not repeat the first run's outputs before the burst, so the comparison is void
-top_dr2_l8_XFAIL := 1
 
 RUNS += top_dr2_l64
 top_dr2_l64_BUILD := top
 top_dr2_l64_ARGS := +seed=12 +test=dr2 +gauge=64 +max_cycles=300000
-# Known issue: as top_dr2_l8
-top_dr2_l64_XFAIL := 1
 
 RUNS += top_dr6
 top_dr6_BUILD := top

@@ -4,9 +4,9 @@ module tb_top;
   import jd_pkg::*;
   import jd_regs_pkg::*;
   import jd_env_pkg::*;
+  import jd_top_tests_pkg::*;
 
-  logic clk;
-  logic rst_n;
+  tb_top_if bus ();
 
   // Block inputs
   logic [AdcLanes-1:0][AdcWidth-1:0] adc_x;
@@ -35,8 +35,8 @@ module tb_top;
   logic irq;
 
   jd_top dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .clk_i          (bus.clk),
+      .rst_ni         (bus.rst_n),
       .adc_x_i        (adc_x),
       .adc_y_i        (adc_y),
       .paddr_i        (paddr),
@@ -101,46 +101,20 @@ module tb_top;
   );
 
   // Clock of 1.875 ns
-  initial clk = 1'b0;
+  initial bus.clk = 1'b0;
   always begin
-    #938 clk = 1'b1;
-    #937 clk = 1'b0;
+    #938 bus.clk = 1'b1;
+    #937 bus.clk = 1'b0;
   end
 
+  jd_top_tests tests;
   jd_env env;
-  int unsigned seed;
-  int unsigned ser_latency;
-  int unsigned des_latency;
-  longint unsigned max_cycles;
-  int unsigned failures;
-  string test_name;
-  int unsigned arm_launch;
-  int unsigned arm_trace;
-  int unsigned arm_write;
-
-  // Time base reference, in 2^-32 ns
-  localparam longint BinTu = 64'd1006632960;
-  longint time_ref;
-  longint unsigned cycle_ref;
-  longint time_t0;
-  longint launch_core[$];
-  string dump_dir;
-  longint ref_interval_ns;
-
-  // Rounding of the sample path in 15-bit output LSB, before the NCO table's phase offset
-  localparam real SampleTolerance = 2.0;
-
-  // Recovered strain against the injected tone, in rad: 4 mrad on each of the two steps of every pulse, 12 pulses
-  localparam real DifferentialTolerance = 0.1;
-
-  // Counters of streamer events that must stay at zero with a memory inside its limits
-  localparam logic [11:0] CounterRegs[7] = '{RegCntLate, RegCntSkipped, RegCntStale, RegCntRerrBin, RegCntRerr,
-                                             RegCntDropped, RegCntBerr};
 
   // Step the partners and drive the next inputs
-  always @(posedge clk) begin
-    if (env != null) begin
-      env.tick(!rst_n, pready, prdata, pslverr, axi_req, axis, launch_word, pps_out);
+  always @(posedge bus.clk) begin
+    if (tests != null) begin
+      env = tests.env;
+      env.tick(!bus.rst_n, pready, prdata, pslverr, axi_req, axis, launch_word, pps_out);
       adc_x <= env.adc_x;
       adc_y <= env.adc_y;
       pps_ref <= env.pps_word;
@@ -152,32 +126,19 @@ module tb_top;
       pstrb <= env.apb.pstrb;
       axi_rsp <= env.mem.rsp;
       tready <= env.sink.tready;
-      if (env.cycle >= max_cycles) begin
+      if (env.cycle >= tests.max_cycles) begin
         $display("TEST FAILED: watchdog at cycle %0d", env.cycle);
         $finish;
       end
     end
   end
 
-  `include "jd_tb_tasks.svh"
-  `include "jd_tb_tests.svh"
-
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
-    if (!$value$plusargs("ser_latency=%d", ser_latency)) ser_latency = 11;
-    if (!$value$plusargs("des_latency=%d", des_latency)) des_latency = 13;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd3_000_000;
-    if (!$value$plusargs("dump_dir=%s", dump_dir)) dump_dir = "";
-    if (!$value$plusargs("ref_interval=%d", ref_interval_ns)) ref_interval_ns = 10000;
-    $display("tb_top: test %s seed %0d serializer latency %0d deserializer latency %0d", test_name,
-             seed, ser_latency, des_latency);
-    env = new(seed, ser_latency, des_latency);
-    failures = 0;
+    tests = new(bus);
 
     // Give the asynchronous reset a falling edge before the first clock edge
-    rst_n = 1'b1;
-    #100 rst_n = 1'b0;
+    bus.rst_n = 1'b1;
+    #100 bus.rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -187,9 +148,9 @@ module tb_top;
     adc_x = '0;
     adc_y = '0;
     pps_ref = '0;
-    axi_rsp = env.mem.rsp;
+    axi_rsp = tests.env.mem.rsp;
     tready = 1'b0;
-    run_test(test_name);
-    finish_test();
+    tests.run_test(tests.test_name);
+    tests.finish_test();
   end
 endmodule
