@@ -558,6 +558,8 @@ task automatic test_converter();
   localparam logic [11:0] RegTpErrX = 12'h194;
   localparam logic [11:0] RegTpErrY = 12'h198;
   localparam logic [11:0] RegCntOverrange = 12'h220;
+  localparam logic [11:0] RegTrimXGain = 12'h184;
+  localparam logic [11:0] RegTrimYGain = 12'h18C;
   logic [31:0] status, errors_x, errors_y, overranged;
   bit tp_irq;
   tfix_t t0;
@@ -587,6 +589,17 @@ task automatic test_converter();
     rd(RegStatus, status);
     check(status[7] && status[8], $sformatf("pattern %0d: lock lost after single errors", mode));
   end
+  // A checker on the wrong pattern never locks and counts nothing
+  adc_mode = 1;
+  wr(RegTpCtrl, 32'h3);
+  wr(RegCmd, 32'h10);
+  wait_cycles(300);
+  rd(RegStatus, status);
+  rd(RegTpErrX, errors_x);
+  rd(RegTpErrY, errors_y);
+  check(!status[7] && !status[8] && errors_x == 0 && errors_y == 0,
+        $sformatf("PRBS checker on a ramp: STATUS 0x%08h, errors %0d and %0d", status, errors_x,
+                  errors_y));
   wr(RegTpCtrl, 0);
 
   // Full-scale codes overrange every in-window bin
@@ -606,6 +619,23 @@ task automatic test_converter();
                   launch_dec.rise_cycle.size()));
   check(last_trailer[95:72] == 64 && last_trailer[127:120] == 8'hE5,
         $sformatf("trailer overranged count %0d", last_trailer[95:72]));
+
+  // Trim saturation overranges codes below full scale
+  adc_mode = 4;
+  wr(RegTrimXGain, 32'h8000);
+  wr(RegTrimYGain, 32'h8000);
+  wr(RegCntOverrange, 0);
+  launch_dec.clear();
+  wr(RegCtrl, 1);
+  arm_after(30_000, t0);
+  wait_launches(3, 200_000);
+  wait_cycles(3000);
+  wr(RegCtrl, 0);
+  wait_cycles(6000);
+  rd(RegCntOverrange, overranged);
+  check(overranged == 64 * launch_dec.rise_cycle.size(),
+        $sformatf("CNT_OVERRANGE %0d after %0d saturating windows of 64 bins", overranged,
+                  launch_dec.rise_cycle.size()));
 endtask
 
 task automatic run_test(string name);

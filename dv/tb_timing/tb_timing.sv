@@ -236,6 +236,7 @@ module tb_timing;
         end
         2: code = prbs_code();
         3: code = 14'h1FFF;
+        4: code = 14'd6000;
         default: code = '0;
       endcase
       if (inject_errors > 0 && lane == 1) begin
@@ -243,7 +244,7 @@ module tb_timing;
         inject_errors--;
       end
       adc_x[lane] <= code;
-      adc_y[lane] <= (adc_mode == 3) ? 14'h2000 : code;
+      adc_y[lane] <= (adc_mode == 3) ? 14'h2000 : (adc_mode == 4) ? -14'sd6000 : code;
     end
   end
 
