@@ -194,7 +194,7 @@ A FIFO of at least 64 beats sits in front of the stream. A trace starts only if 
 Reset and drain
 ---------------
 
-``rst_ni`` resets the whole block, and the AXI partners must be reset with it. A reset in the middle of a trace ends the stream frame without TLAST, so the host must resynchronize on the header magic.
+``rst_ni`` resets the whole block, and the AXI partners must be reset with it. While ``rst_ni`` is low every output holds its reset value (``launch_ser_o`` and ``pps_out_ser_o`` are 0, every VALID is low and ``pready_o`` is low). A reset in the middle of a trace ends the stream frame without TLAST, so the host must resynchronize on the header magic.
 
 To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE has been low and the capture, streamer and packer have been idle for 512 consecutive cycles, which is longer than the sample path (see the register map, reset and drain). A reset is safe from then on. The first pulse after ENABLE is set again and the scheduler armed is a reinitialized pulse.
 
