@@ -90,10 +90,12 @@ What the models leave out
 
 The models do not contain record data, addresses or the state base, so a change of state area is not modelled, only reinitialized pulses. The record pipeline has no drain or reset, keeps ENABLE high, answers each bin from one beat instead of half a beat, delivers the gauge record one slot after the request instead of 40 cycles, and has no issue rate limits. The message model does not carry which burst a beat belongs to. The outstanding bounds of 32 and the buffer sizes of the product are covered only by the testbench.
 
-Bounded proof of the RTL
-------------------------
+Bounded proofs of the RTL
+-------------------------
 
-A SymbiYosys harness (``dv/formal``) drives ``jd_state_streamer`` with one full-length pulse that is not reinitialized, one request every two cycles, the gauge record 40 cycles later, and a memory side that is free except that it must follow AXI4 (R and B only for open transactions, held until accepted). You run it with ``make formal``. The properties are immediate assertions on counters in the harness:
+Two SymbiYosys harnesses in ``dv/formal`` drive ``jd_state_streamer`` alone. ``make formal`` calls ``dv/formal/run.sh`` with an output folder and runs the tasks of the first harness. You run the tasks of the second harness by name, with ``bash dv/formal/run.sh FOLDER map reach_hit reach_map_stale``, because they do not finish on a shared machine (see the results below). The script runs two tasks at a time and fails when a task ends with any result other than the expected one, including an error, an undecided result or its time-out of 50 minutes. The properties are immediate assertions on auxiliary state in the harness, because the Yosys front end takes no implications or sequences.
+
+The first harness (``streamer.sby``) sends one full-length pulse that is not reinitialized, one request every two cycles and the gauge record 40 cycles later. Its memory side is free except that it must follow AXI4 (R and B only for open transactions, held until accepted). It checks these properties:
 
 - Reads raised and not completed, and writes accepted and not answered, never exceed 32.
 - ARVALID and AWVALID are held with a stable payload until accepted.
@@ -101,4 +103,34 @@ A SymbiYosys harness (``dv/formal``) drives ``jd_state_streamer`` with one full-
 - Writes ascend in burst order and each is issued only after its last record.
 - ``rec_rsp_o`` is valid exactly 8 cycles after each request.
 
-The proof is bounded at a depth of 120 cycles (smtbmc with yices) and passed in about 24 minutes. Two sanity tasks check that the depth reaches the traffic: a deliberately false assertion on the read count fails at step 51, where the second read is raised, and one on the write count fails at step 110, where the first write burst is accepted. At this depth the streamer raises only a few reads and one write, so the outstanding bounds of 32 are not reached and hold trivially, and the read-after-write interlock and the failed-write map are not exercised. The unbounded proofs with stated latency bounds are not written.
+The second harness (``streamer_map.sby``) is cut down so that a pulse ends and the next one reads within a short depth. It sends four pulses of one burst (32 bins), each with its own state base, pulse 0 reinitialized and pulses 1 to 3 not. A free input chooses when each pulse starts after the previous one ended. The gauge record follows its request by 10 cycles, which the specification allows because it only bounds the delay at 64. The subordinate accepts every AR, AW and W at once. RVALID, BVALID, both responses (OKAY, EXOKAY, SLVERR, DECERR) and the tags of the records read are free, and the other record bits are zero. Because the pulses start one after another, the solver can place a request before, on or after the cycle of its R beat. It checks these properties:
+
+- No read is issued for the reinitialized pulse, and reads ascend pulse by pulse.
+- A read for pulse n is raised only after the B of every write of pulses 0 to n-1 was accepted in an earlier cycle (read-after-write interlock).
+- A read is never raised two or more cycles after the request for its first bin.
+- Every response has the status that the rule table of the specification gives, from the AR cycle, the R beat cycle and response, the record tag and the failed-write bit sampled at the AR. An R beat accepted in the cycle of the request counts as arrived. The harness sets its copy of the failed-write bit on an error response and clears it on OKAY, which is the whole rule when no attempt is dropped. HIT and STALE carry the tag read, and every other status carries a zero record.
+
+Results
+~~~~~~~
+
+=====================  ======  ========  ======================================  ==============
+Task                   Depth   Engine    Result                                  Time
+=====================  ======  ========  ======================================  ==============
+``bounds``             120     yices     pass                                    about 24 min
+``sanity_reads``       120     yices     fails at step 51 as intended
+``sanity_writes``      120     yices     fails at step 110 as intended
+``map``                112     bitwuzla  undecided, stopped at step 83           21 min
+``reach_hit``          112     bitwuzla  undecided, solver killed at step 82     20 min
+``reach_map_stale``    112     bitwuzla  not run
+=====================  ======  ========  ======================================  ==============
+
+The first three rows are from ``make formal``. The last three are from ``dv/formal/run.sh`` with the tasks named. The ``reach`` tasks hold a deliberately false assertion each, so they would show that the depth reaches the case. ``reach_hit`` claims that no response is HIT, which can first fail when pulse 1 reads its burst after the B of pulse 0 and hits. ``reach_map_stale`` claims that no response is STALE with a matching tag, which can fail when pulse 0's write ends with an error response and pulse 1's bins are STALE through the map bit alone.
+
+The second harness is therefore not a result yet. In ``reach_hit`` the solver was killed by the operating system for lack of memory at about 8.8 GB, and ``map`` was stopped at the same size to protect other jobs on the machine. No assertion failed in steps 0 to 82 of ``map``. By the estimate of the harness timing the first read of pulse 1 can be raised at about step 96 and its first response appears at about step 105, so within step 82 only the interlock's waiting side was checked (no read raised before the B), and neither a HIT nor the map bit was reached.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both proofs are bounded, so a fault that needs more cycles than the depth is not found. The unbounded proofs with stated latency bounds are not written. The first harness raises only a few reads and one write within its depth, so the outstanding bounds of 32 hold trivially, and it does not exercise the interlock or the map. Even at its full depth, the second harness would reach the interlock and the map for burst 0 of pulse 1 only. It keeps ENABLE high, so no attempt is dropped or discarded, and the superseded-write rule, the drain and the write-buffer limit of 16 are not reached. Its subordinate never stalls AR, AW or W, and only the record tags carry data. These cases are exercised only in simulation, by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
+
+The time per step grows with the depth, to about half a minute per step beyond step 80. A harness that reaches the B of the first write cannot be much shorter, because that write needs all 32 records of a burst (64 cycles of requests) before its W beats. Yices and bitwuzla took about the same time (50 s) for the first 13 steps of an earlier form of this harness, with fixed response timing. Bitwuzla stopped once on an internal assertion with an earlier form of this harness, in which AR, AW and W readiness were free as well. Such a stop ends the task with an error, which the script counts as a failure. abc bmc3 was tried and dropped, because its bit-level model used about 3 GB by step 50 and was still growing. abc pdr was not tried.

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Bounded proofs of the state streamer
 set -u
-out=${1:?usage: run.sh OUTPUT_DIR}
+out=${1:?usage: run.sh OUTPUT_DIR [TASK...]}
+shift
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 here=$(cd "$(dirname "$0")" && pwd)
@@ -12,25 +13,52 @@ if ! command -v sby > /dev/null; then
   exit 1
 fi
 
-failures=0
+# Name each task with its sby file
+declare -A file_of=(
+  [bounds]=streamer.sby
+  [sanity_reads]=streamer.sby
+  [sanity_writes]=streamer.sby
+  [map]=streamer_map.sby
+  [reach_hit]=streamer_map.sby
+  [reach_map_stale]=streamer_map.sby
+)
+# Leave the short-pulse tasks out unless named, because their solver needs more memory than a
+# shared machine has before it reaches the first read of pulse 1
+order=(bounds sanity_reads sanity_writes)
+if [ $# -gt 0 ]; then
+  tasks=("$@")
+else
+  tasks=("${order[@]}")
+fi
+for task in "${tasks[@]}"; do
+  if [ -z "${file_of[$task]:-}" ]; then
+    echo "FAIL: unknown task $task"
+    exit 1
+  fi
+done
 
 # Run one task in its own folder; sby exits 0 only when the result is the expected one, and the
-# sanity tasks expect to fail on their deliberately false assertion
+# sanity and reach tasks expect to fail on their deliberately false assertion
 run_task() {
   local task=$1
   rm -rf "${out:?}/$task" "$out/$task.rc"
-  (cd "$here" && timeout 2400 sby -f -d "$out/$task" streamer.sby "$task") > "$out/$task.log" 2>&1
+  echo "== formal: start $task"
+  (cd "$here" && timeout 3000 sby -f -d "$out/$task" "${file_of[$task]}" "$task") > "$out/$task.log" 2>&1
   echo $? > "$out/$task.rc"
+  echo "== formal: end $task"
 }
 
-# Run the long proof beside the two sanity tasks, two jobs at a time
-echo "== formal: bounds, sanity_reads, sanity_writes"
-run_task bounds &
-run_task sanity_reads
-run_task sanity_writes
-wait
+# Run two tasks at a time
+for ((i = 0; i < ${#tasks[@]}; i += 2)); do
+  run_task "${tasks[$i]}" &
+  if [ $((i + 1)) -lt ${#tasks[@]} ]; then
+    run_task "${tasks[$((i + 1))]}"
+  fi
+  wait
+done
 
-for task in bounds sanity_reads sanity_writes; do
+failures=0
+for task in "${tasks[@]}"; do
   rc=$(cat "$out/$task.rc" 2>/dev/null || echo missing)
   summary=$(grep -E "DONE \(" "$out/$task.log" | tail -1 | sed 's/.*DONE/DONE/')
   if [ "$rc" = 0 ]; then

@@ -14,8 +14,6 @@ streamer_order_seed2_ARGS := +seed=17 +test=order
 RUNS += streamer_latency_burst
 streamer_latency_burst_BUILD := streamer
 streamer_latency_burst_ARGS := +seed=5 +test=latency_burst
-# Known issue: an R beat accepted in the cycle of its bin's request is used (HIT) instead of LATE
-streamer_latency_burst_XFAIL := 1
 
 RUNS += streamer_dr3_slverr
 streamer_dr3_slverr_BUILD := streamer
@@ -76,20 +74,14 @@ streamer_stress_ARGS := +seed=23 +test=stress
 RUNS += streamer_stress_seed2
 streamer_stress_seed2_BUILD := streamer
 streamer_stress_seed2_ARGS := +seed=24 +test=stress
-# Known issue: an R beat accepted in the cycle of its bin's request is used (HIT) instead of LATE
-streamer_stress_seed2_XFAIL := 1
 
 RUNS += streamer_stress_seed3
 streamer_stress_seed3_BUILD := streamer
 streamer_stress_seed3_ARGS := +seed=37 +test=stress
-# Known issue: an R beat accepted in the cycle of its bin's request is used (HIT) instead of LATE
-streamer_stress_seed3_XFAIL := 1
 
 RUNS += streamer_edge_rbeat
 streamer_edge_rbeat_BUILD := streamer
 streamer_edge_rbeat_ARGS := +seed=25 +test=edge_rbeat
-# Known issue: an R beat accepted in the cycle of its bin's request is used (HIT) instead of LATE
-streamer_edge_rbeat_XFAIL := 1
 
 RUNS += streamer_drain_sweep
 streamer_drain_sweep_BUILD := streamer

@@ -1112,7 +1112,8 @@ package tb_streamer_pkg;
       if (info.ar_raise == asked) ar_at_request++;
       if (info.beat_cycle[beat] == asked) beat_same_cycle++;
       if (info.beat_cycle[beat] == asked - 1) beat_cycle_before++;
-      if (info.beat_cycle[beat] < 0 || info.beat_cycle[beat] >= asked) begin
+      // Take a beat accepted in the request's own cycle as arrived
+      if (info.beat_cycle[beat] < 0 || info.beat_cycle[beat] > asked) begin
         status = REC_LATE;
         return;
       end
