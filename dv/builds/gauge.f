@@ -5,4 +5,6 @@
 dv/env/jd_regs_pkg.sv
 dv/env/jd_env_pkg.sv
 dv/tb_gauge/jd_gauge_pkg.sv
+dv/tb_gauge/tb_gauge_if.sv
+dv/tb_gauge/jd_gauge_tests_pkg.sv
 dv/tb_gauge/tb_gauge.sv

@@ -4,10 +4,9 @@ module tb_gauge;
   import jd_pkg::*;
   import jd_regs_pkg::*;
   import jd_env_pkg::*;
-  import jd_gauge_pkg::*;
+  import jd_gauge_tests_pkg::*;
 
-  logic clk;
-  logic rst_n;
+  tb_gauge_if bus ();
 
   // Block inputs
   logic [AdcLanes-1:0][AdcWidth-1:0] adc_x;
@@ -36,8 +35,8 @@ module tb_gauge;
   logic irq;
 
   jd_top dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .clk_i          (bus.clk),
+      .rst_ni         (bus.rst_n),
       .adc_x_i        (adc_x),
       .adc_y_i        (adc_y),
       .paddr_i        (paddr),
@@ -102,69 +101,25 @@ module tb_gauge;
   );
 
   // Clock of 1.875 ns
-  initial clk = 1'b0;
+  initial bus.clk = 1'b0;
   always begin
-    #938 clk = 1'b1;
-    #937 clk = 1'b0;
+    #938 bus.clk = 1'b1;
+    #937 bus.clk = 1'b0;
   end
 
+  assign bus.axis_valid = axis.valid;
+
+  jd_gauge_tests tests;
   jd_env env;
-  int unsigned seed;
-  int unsigned ser_latency;
-  int unsigned des_latency;
-  longint unsigned max_cycles;
-  int unsigned failures;
-  string test_name;
-  int unsigned arm_launch;
-
-  string dump_dir;
-
-  // Read snapshot of one burst, taken at its AR handshake
-  typedef struct {
-    longint unsigned cycle;
-    record_t rec[32];
-  } read_snap_t;
-
-  read_snap_t reads[longint unsigned][$];
-  longint unsigned reads_total;
-  int unsigned writes_seen;
-
-  // High-pass state prepared in memory after each write commit
-  typedef enum {
-    POKE_NONE,
-    POKE_SATURATE,
-    POKE_IMPULSE
-  } poke_e;
-
-  poke_e poke_mode;
-  int poke_value[];
-  bit poke_done[longint unsigned];
-  longint unsigned poke_base;
-
-  // Own carrier source in place of the synthesizer
-  jd_tone_source tone;
-  bit use_tone;
-
-  // Port cycles that carried a full-scale converter code
-  bit full_scale[longint unsigned];
 
   // Step the partners, watch the memory and drive the next inputs
-  always @(posedge clk) begin
-    if (env != null) begin
-      if (rst_n && axi_req.ar_valid && env.mem.rsp.ar_ready) snapshot_read(axi_req.ar.addr, env.cycle + 1);
-      env.tick(!rst_n, pready, prdata, pslverr, axi_req, axis, launch_word, pps_out);
-      if (use_tone)
-        for (int lane = 0; lane < AdcLanes; lane++) begin
-          logic signed [AdcWidth-1:0] x, y;
-          tone.sample(longint'(env.cycle) * SerBins + 4 * lane, x, y);
-          env.adc_x[lane] = x;
-          env.adc_y[lane] = y;
-        end
-      for (int lane = 0; lane < AdcLanes; lane++)
-        if (env.adc_x[lane] == 14'h2000 || env.adc_x[lane] == 14'h1FFF || env.adc_y[lane] == 14'h2000 ||
-            env.adc_y[lane] == 14'h1FFF)
-          full_scale[env.cycle] = 1;
-      prepare_writes();
+  always @(posedge bus.clk) begin
+    if (tests != null) begin
+      env = tests.env;
+      if (bus.rst_n && axi_req.ar_valid && env.mem.rsp.ar_ready) tests.snapshot_read(axi_req.ar.addr, env.cycle + 1);
+      env.tick(!bus.rst_n, pready, prdata, pslverr, axi_req, axis, launch_word, pps_out);
+      tests.drive_converter();
+      tests.prepare_writes();
       adc_x <= env.adc_x;
       adc_y <= env.adc_y;
       pps_ref <= env.pps_word;
@@ -176,32 +131,19 @@ module tb_gauge;
       pstrb <= env.apb.pstrb;
       axi_rsp <= env.mem.rsp;
       tready <= env.sink.tready;
-      if (env.cycle >= max_cycles) begin
+      if (env.cycle >= tests.max_cycles) begin
         $display("TEST FAILED: watchdog at cycle %0d", env.cycle);
         $finish;
       end
     end
   end
 
-  `include "tb_gauge_tasks.svh"
-  `include "tb_gauge_tests.svh"
-
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "gauge";
-    if (!$value$plusargs("ser_latency=%d", ser_latency)) ser_latency = 11;
-    if (!$value$plusargs("des_latency=%d", des_latency)) des_latency = 13;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd3_000_000;
-    if (!$value$plusargs("dump_dir=%s", dump_dir)) dump_dir = "";
-    $display("tb_gauge: test %s seed %0d", test_name, seed);
-    env = new(seed, ser_latency, des_latency);
-    tone = new();
-    failures = 0;
-    poke_mode = POKE_NONE;
+    tests = new(bus);
 
     // Give the asynchronous reset a falling edge before the first clock edge
-    rst_n = 1'b1;
-    #100 rst_n = 1'b0;
+    bus.rst_n = 1'b1;
+    #100 bus.rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -211,9 +153,9 @@ module tb_gauge;
     adc_x = '0;
     adc_y = '0;
     pps_ref = '0;
-    axi_rsp = env.mem.rsp;
+    axi_rsp = tests.env.mem.rsp;
     tready = 1'b0;
-    run_test(test_name);
-    finish_test();
+    tests.run_test(tests.test_name);
+    tests.finish_test();
   end
 endmodule

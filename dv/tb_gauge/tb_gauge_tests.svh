@@ -1,371 +1,371 @@
 // Gauge filter and trace packer tests
 
-  // Fiber position of the scatterer seen by bin b
-  function automatic int unsigned fiber_of_bin(jd_pulse_cfg cfg, int unsigned b);
-    return 4 * cfg.win_offset + 16 * b - ser_latency - env.synth.delay_bins;
-  endfunction
+    // Fiber position of the scatterer seen by bin b
+    function int unsigned fiber_of_bin(jd_pulse_cfg cfg, int unsigned b);
+      return 4 * cfg.win_offset + 16 * b - ser_latency - env.synth.delay_bins;
+    endfunction
 
-  function automatic void add_tone(jd_pulse_cfg cfg, int unsigned bin, real amplitude, real cycles_per_pulse,
-                                   real phase);
-    jd_synth::tone_t tone;
-    tone.position = fiber_of_bin(cfg, bin);
-    tone.amplitude = amplitude;
-    tone.cycles_per_pulse = cycles_per_pulse;
-    tone.phase = phase;
-    env.synth.tones.push_back(tone);
-  endfunction
+    function void add_tone(jd_pulse_cfg cfg, int unsigned bin, real amplitude, real cycles_per_pulse,
+                           real phase);
+      jd_synth::tone_t tone;
+      tone.position = fiber_of_bin(cfg, bin);
+      tone.amplitude = amplitude;
+      tone.cycles_per_pulse = cycles_per_pulse;
+      tone.phase = phase;
+      env.synth.tones.push_back(tone);
+    endfunction
 
-  function automatic void add_fade(jd_pulse_cfg cfg, int unsigned first_bin, int unsigned last_bin);
-    jd_synth::span_t span;
-    span.lo = fiber_of_bin(cfg, first_bin);
-    span.hi = fiber_of_bin(cfg, last_bin);
-    env.synth.fades.push_back(span);
-  endfunction
+    function void add_fade(jd_pulse_cfg cfg, int unsigned first_bin, int unsigned last_bin);
+      jd_synth::span_t span;
+      span.lo = fiber_of_bin(cfg, first_bin);
+      span.hi = fiber_of_bin(cfg, last_bin);
+      env.synth.fades.push_back(span);
+    endfunction
 
-  // Draw the backscatter for cfg's window
-  function automatic void build_scene(jd_pulse_cfg cfg, real noise);
-    env.synth.gate_bins = cfg.gate_bins;
-    env.synth.fiber_bins = fiber_of_bin(cfg, cfg.win_length) + 1024;
-    env.synth.build();
-    env.adc.noise_codes = noise;
-  endfunction
+    // Draw the backscatter for cfg's window
+    function void build_scene(jd_pulse_cfg cfg, real noise);
+      env.synth.gate_bins = cfg.gate_bins;
+      env.synth.fiber_bins = fiber_of_bin(cfg, cfg.win_length) + 1024;
+      env.synth.build();
+      env.adc.noise_codes = noise;
+    endfunction
 
-  function automatic jd_pulse_cfg make_cfg(int unsigned gauge, int unsigned out_mode, int unsigned hp_k,
-                                           int unsigned avg_log2, int unsigned out_shift);
-    jd_pulse_cfg cfg = new();
-    cfg.period_ns = 10000;
-    cfg.win_offset = 64;
-    cfg.win_length = 1024;
-    cfg.state_base = 64'h02_4000_0000;
-    cfg.fade_thresh = 10000;
-    cfg.gate_bins = 60;
-    cfg.gauge = gauge;
-    cfg.out_mode = out_mode;
-    cfg.hp_k = hp_k;
-    cfg.avg_log2 = avg_log2;
-    cfg.out_shift = out_shift;
-    return cfg;
-  endfunction
+    function jd_pulse_cfg make_cfg(int unsigned gauge, int unsigned out_mode, int unsigned hp_k,
+                                   int unsigned avg_log2, int unsigned out_shift);
+      jd_pulse_cfg cfg = new();
+      cfg.period_ns = 10000;
+      cfg.win_offset = 64;
+      cfg.win_length = 1024;
+      cfg.state_base = 64'h02_4000_0000;
+      cfg.fade_thresh = 10000;
+      cfg.gate_bins = 60;
+      cfg.gauge = gauge;
+      cfg.out_mode = out_mode;
+      cfg.hp_k = hp_k;
+      cfg.avg_log2 = avg_log2;
+      cfg.out_shift = out_shift;
+      return cfg;
+    endfunction
 
-  // Every gauge length, output mode, averaging length and a spread of shifts, one set per pulse
-  task automatic test_gauge();
-    int unsigned sets[18][5] = '{
-        '{1, 0, 4, 0, 0},
-        '{1, 0, 4, 1, 2},
-        '{1, 1, 4, 2, 4},
-        '{1, 1, 4, 3, 6},
-        '{2, 2, 0, 4, 0},
-        '{2, 2, 0, 0, 3},
-        '{2, 1, 0, 1, 8},
-        '{2, 0, 16, 2, 12},
-        '{255, 0, 16, 0, 9},
-        '{255, 1, 10, 4, 5},
-        '{255, 1, 10, 4, 7},
-        '{255, 2, 10, 3, 1},
-        '{256, 2, 8, 1, 0},
-        '{256, 1, 0, 0, 8},
-        '{256, 1, 0, 2, 0},
-        '{256, 0, 12, 4, 20},
-        '{256, 0, 12, 2, 31},
-        '{1, 1, 0, 0, 0}
-    };
-    jd_pulse_cfg cfg = make_cfg(sets[0][0], sets[0][1], sets[0][2], sets[0][3], sets[0][4]);
-    add_tone(cfg, 500, 0.8, 0.07, 0.3);
-    add_tone(cfg, 620, 2.5, 0.013, 1.1);
-    add_fade(cfg, 700, 760);
-    build_scene(cfg, 1.0);
-    start_run(cfg, "gauge");
-    for (int i = 1; i < $size(sets); i++)
-      apply_cfg(make_cfg(sets[i][0], sets[i][1], sets[i][2], sets[i][3], sets[i][4]));
-    wait_pulses($size(sets) + 1, 64'($size(sets) + 4) * 5400);
-    end_run();
-    check_gauge_run("gauge");
-    check(totals.pulses >= $size(sets), "not every set reached a pulse");
-    check(totals.faded != 0, "no faded bin in the run");
-  endtask
+    // Every gauge length, output mode, averaging length and a spread of shifts, one set per pulse
+    task test_gauge();
+      int unsigned sets[18][5] = '{
+          '{1, 0, 4, 0, 0},
+          '{1, 0, 4, 1, 2},
+          '{1, 1, 4, 2, 4},
+          '{1, 1, 4, 3, 6},
+          '{2, 2, 0, 4, 0},
+          '{2, 2, 0, 0, 3},
+          '{2, 1, 0, 1, 8},
+          '{2, 0, 16, 2, 12},
+          '{255, 0, 16, 0, 9},
+          '{255, 1, 10, 4, 5},
+          '{255, 1, 10, 4, 7},
+          '{255, 2, 10, 3, 1},
+          '{256, 2, 8, 1, 0},
+          '{256, 1, 0, 0, 8},
+          '{256, 1, 0, 2, 0},
+          '{256, 0, 12, 4, 20},
+          '{256, 0, 12, 2, 31},
+          '{1, 1, 0, 0, 0}
+      };
+      jd_pulse_cfg cfg = make_cfg(sets[0][0], sets[0][1], sets[0][2], sets[0][3], sets[0][4]);
+      add_tone(cfg, 500, 0.8, 0.07, 0.3);
+      add_tone(cfg, 620, 2.5, 0.013, 1.1);
+      add_fade(cfg, 700, 760);
+      build_scene(cfg, 1.0);
+      start_run(cfg, "gauge");
+      for (int i = 1; i < $size(sets); i++)
+        apply_cfg(make_cfg(sets[i][0], sets[i][1], sets[i][2], sets[i][3], sets[i][4]));
+      wait_pulses($size(sets) + 1, 64'($size(sets) + 4) * 5400);
+      end_run();
+      check_gauge_run("gauge");
+      check(totals.pulses >= $size(sets), "not every set reached a pulse");
+      check(totals.faded != 0, "no faded bin in the run");
+    endtask
 
-  // Cycle of the n-th read of burst k in the run so far
-  function automatic longint read_cycle(jd_pulse_cfg cfg, int unsigned k, int unsigned n);
-    longint unsigned addr = cfg.state_base + 512 * longint'(k);
-    if (!reads.exists(addr) || reads[addr].size() <= n) return -1;
-    return longint'(reads[addr][n].cycle);
-  endfunction
+    // Cycle of the n-th read of burst k in the run so far
+    function longint read_cycle(jd_pulse_cfg cfg, int unsigned k, int unsigned n);
+      longint unsigned addr = cfg.state_base + 512 * longint'(k);
+      if (!reads.exists(addr) || reads[addr].size() <= n) return -1;
+      return longint'(reads[addr][n].cycle);
+    endfunction
 
-  // One arming of the DR-2 case: L = 8, then L = 64 with averaging, strain rate in bypass
-  task automatic dr2_run(string label, longint unsigned pulses);
-    jd_pulse_cfg first = make_cfg(8, 1, 0, 0, 4);
-    env.synth.pulse_count = 0;
-    env.synth.laser_phase = 0.0;
-    start_run(first, label);
-    wait_pulses(5, 64'(8) * 5400);
-    apply_cfg(make_cfg(64, 1, 0, 2, 6));
-    wait_pulses(pulses, 64'(pulses + 4) * 5400);
-    end_run();
-    check_gauge_run(label);
-  endtask
+    // One arming of the DR-2 case: L = 8, then L = 64 with averaging, strain rate in bypass
+    task dr2_run(string label, longint unsigned pulses);
+      jd_pulse_cfg first = make_cfg(8, 1, 0, 0, 4);
+      env.synth.pulse_count = 0;
+      env.synth.laser_phase = 0.0;
+      start_run(first, label);
+      wait_pulses(5, 64'(8) * 5400);
+      apply_cfg(make_cfg(64, 1, 0, 2, 6));
+      wait_pulses(pulses, 64'(pulses + 4) * 5400);
+      end_run();
+      check_gauge_run(label);
+    endtask
 
-  // Late bursts and faded bins against a run without the bursts, stimulus identical in both
-  task automatic test_dr2();
-    jd_pulse_cfg cfg = make_cfg(8, 1, 0, 0, 4);
-    jd_gauge_pulse ref_results[];
-    shortint ref_samples[][$];
-    longint ref_r;
-    int unsigned pulses = 11;
-    int unsigned late_pulse[2] = '{3, 9};
-    int unsigned late_burst[2] = '{10, 20};
-    int unsigned compared = 0, flagged = 0, late_bins = 0, fade_bins = 0;
-    longint window_at[2];
-    longint latency[2];
+    // Late bursts and faded bins against a run without the bursts, stimulus identical in both
+    task test_dr2();
+      jd_pulse_cfg cfg = make_cfg(8, 1, 0, 0, 4);
+      jd_gauge_pulse ref_results[];
+      shortint ref_samples[][$];
+      longint ref_r;
+      int unsigned pulses = 11;
+      int unsigned late_pulse[2] = '{3, 9};
+      int unsigned late_burst[2] = '{10, 20};
+      int unsigned compared = 0, flagged = 0, late_bins = 0, fade_bins = 0;
+      longint window_at[2];
+      longint latency[2];
 
-    // Tones next to the late bursts, a dead region and no per-pulse randomness
-    env.synth.laser_step_rad = 0.0;
-    add_tone(cfg, 356, 1.2, 0.09, 0.0);
-    add_tone(cfg, 676, 1.6, 0.05, 0.7);
-    add_fade(cfg, 840, 900);
-    build_scene(cfg, 0.0);
-    env.mem.rd_lat_min = 300;
-    env.mem.rd_lat_max = 300;
-    env.mem.b_lat_min = 20;
-    env.mem.b_lat_max = 20;
+      // Tones next to the late bursts, a dead region and no per-pulse randomness
+      env.synth.laser_step_rad = 0.0;
+      add_tone(cfg, 356, 1.2, 0.09, 0.0);
+      add_tone(cfg, 676, 1.6, 0.05, 0.7);
+      add_fade(cfg, 840, 900);
+      build_scene(cfg, 0.0);
+      env.mem.rd_lat_min = 300;
+      env.mem.rd_lat_max = 300;
+      env.mem.b_lat_min = 20;
+      env.mem.b_lat_max = 20;
 
-    // Reference run without the latency bursts
-    dr2_run("dr2 reference", pulses);
-    ref_results = results;
-    ref_samples = new[totals.pulses];
-    foreach (ref_samples[n])
-      if (trace_of[n] >= 0) ref_samples[n] = env.sink.traces[trace_of[n]].samples;
-    ref_r = env.cycle_r;
+      // Reference run without the latency bursts
+      dr2_run("dr2 reference", pulses);
+      ref_results = results;
+      ref_samples = new[totals.pulses];
+      foreach (ref_samples[n])
+        if (trace_of[n] >= 0) ref_samples[n] = env.sink.traces[trace_of[n]].samples;
+      ref_r = env.cycle_r;
 
-    // Place each burst on the read of its burst, long enough to pass the bin's request
-    foreach (late_pulse[i]) begin
-      jd_pulse_cfg pcfg = cfg_of(late_pulse[i]);
-      longint ar = read_cycle(pcfg, late_burst[i], late_pulse[i] - 1);
-      longint request = window_start(late_pulse[i], pcfg) + 64 * longint'(late_burst[i]) + 92;
-      check(ar > 0, $sformatf("no read of burst %0d for pulse %0d in the reference run", late_burst[i], late_pulse[i]));
-      window_at[i] = ar - ref_r;
-      latency[i] = request - ar + 120;
-      $display("latency burst %0d: read of burst %0d for pulse %0d at R + %0d, latency %0d cycles", i,
-               late_burst[i], late_pulse[i], window_at[i], latency[i]);
-    end
+      // Place each burst on the read of its burst, long enough to pass the bin's request
+      foreach (late_pulse[i]) begin
+        jd_pulse_cfg pcfg = cfg_of(late_pulse[i]);
+        longint ar = read_cycle(pcfg, late_burst[i], late_pulse[i] - 1);
+        longint request = window_start(late_pulse[i], pcfg) + 64 * longint'(late_burst[i]) + 92;
+        check(ar > 0, $sformatf("no read of burst %0d for pulse %0d in the reference run", late_burst[i], late_pulse[i]));
+        window_at[i] = ar - ref_r;
+        latency[i] = request - ar + 120;
+        $display("latency burst %0d: read of burst %0d for pulse %0d at R + %0d, latency %0d cycles", i,
+                 late_burst[i], late_pulse[i], window_at[i], latency[i]);
+      end
 
-    // Same run with the bursts
-    env.sink.traces.delete();
-    for (int i = 0; i < 2; i++) begin
-      jd_axi_mem::window_t w;
-      w.start = 0;
-      w.stop = 0;
-      w.latency = int'(latency[i]);
-      env.mem.lat_windows.push_back(w);
-    end
-    fork
-      dr2_run("dr2 with bursts", pulses);
-      begin
-        while (env.cycle_r <= ref_r) @(posedge clk);
-        foreach (window_at[i]) begin
-          env.mem.lat_windows[i].start = longint'(env.cycle_r + window_at[i]);
-          env.mem.lat_windows[i].stop = longint'(env.cycle_r + window_at[i] + 1);
+      // Same run with the bursts
+      env.sink.traces.delete();
+      for (int i = 0; i < 2; i++) begin
+        jd_axi_mem::window_t w;
+        w.start = 0;
+        w.stop = 0;
+        w.latency = int'(latency[i]);
+        env.mem.lat_windows.push_back(w);
+      end
+      fork
+        dr2_run("dr2 with bursts", pulses);
+        begin
+          while (env.cycle_r <= ref_r) @(posedge bus.clk);
+          foreach (window_at[i]) begin
+            env.mem.lat_windows[i].start = longint'(env.cycle_r + window_at[i]);
+            env.mem.lat_windows[i].stop = longint'(env.cycle_r + window_at[i] + 1);
+          end
+        end
+      join
+
+      // Every unflagged output equals the reference
+      check(totals.pulses == ref_results.size(), $sformatf("%0d pulses against %0d in the reference", totals.pulses,
+                                                           ref_results.size()));
+      for (int n = 0; n < int'(totals.pulses) && n < ref_samples.size(); n++) begin
+        int errors = 0;
+        if (trace_of[n] < 0 || ref_samples[n].size() == 0) continue;
+        late_bins += results[n].stream_count;
+        fade_bins += results[n].faded_count;
+        foreach (ref_samples[n][b]) begin
+          shortint got = env.sink.traces[trace_of[n]].samples[b];
+          if (got == -32768) begin
+            if (ref_samples[n][b] != -32768) flagged++;
+            continue;
+          end
+          compared++;
+          if (got != ref_samples[n][b]) begin
+            errors++;
+            if (errors <= 4)
+              check(0, $sformatf("pulse %0d bin %0d: %0d with the bursts, %0d without", n, b, got, ref_samples[n][b]));
+          end
         end
       end
-    join
+      $display("dr2: %0d late bins, %0d faded bins, %0d outputs flagged only with the bursts, %0d unflagged outputs equal to the reference",
+               late_bins, fade_bins, flagged, compared);
+      foreach (late_pulse[i])
+        check(results[late_pulse[i]].stream_count != 0, $sformatf("latency burst %0d made no bin of pulse %0d late", i,
+                                                                   late_pulse[i]));
+      check(fade_bins != 0, "no faded bin");
+      check(flagged != 0, "no output flagged by the bursts");
+    endtask
 
-    // Every unflagged output equals the reference
-    check(totals.pulses == ref_results.size(), $sformatf("%0d pulses against %0d in the reference", totals.pulses,
-                                                         ref_results.size()));
-    for (int n = 0; n < int'(totals.pulses) && n < ref_samples.size(); n++) begin
-      int errors = 0;
-      if (trace_of[n] < 0 || ref_samples[n].size() == 0) continue;
-      late_bins += results[n].stream_count;
-      fade_bins += results[n].faded_count;
-      foreach (ref_samples[n][b]) begin
-        shortint got = env.sink.traces[trace_of[n]].samples[b];
-        if (got == -32768) begin
-          if (ref_samples[n][b] != -32768) flagged++;
-          continue;
-        end
-        compared++;
-        if (got != ref_samples[n][b]) begin
-          errors++;
-          if (errors <= 4)
-            check(0, $sformatf("pulse %0d bin %0d: %0d with the bursts, %0d without", n, b, got, ref_samples[n][b]));
-        end
-      end
-    end
-    $display("dr2: %0d late bins, %0d faded bins, %0d outputs flagged only with the bursts, %0d unflagged outputs equal to the reference",
-             late_bins, fade_bins, flagged, compared);
-    foreach (late_pulse[i])
-      check(results[late_pulse[i]].stream_count != 0, $sformatf("latency burst %0d made no bin of pulse %0d late", i,
-                                                                 late_pulse[i]));
-    check(fade_bins != 0, "no faded bin");
-    check(flagged != 0, "no output flagged by the bursts");
-  endtask
+    // High-pass bypassed, y held at both limits, strain rate must still be the step
+    task test_saturation();
+      jd_pulse_cfg cfg = make_cfg(64, 1, 0, 0, 8);
+      int unsigned pulses = 8;
+      int unsigned at_limit = 0, tone_bins = 0;
+      longint max_hp = (longint'(1) << 29) - 1;
+      add_tone(cfg, 400, 2.0, 0.01, 1.3);
+      build_scene(cfg, 1.0);
 
-  // High-pass bypassed, y held at both limits, strain rate must still be the step
-  task automatic test_saturation();
-    jd_pulse_cfg cfg = make_cfg(64, 1, 0, 0, 8);
-    int unsigned pulses = 8;
-    int unsigned at_limit = 0, tone_bins = 0;
-    longint max_hp = (longint'(1) << 29) - 1;
-    add_tone(cfg, 400, 2.0, 0.01, 1.3);
-    build_scene(cfg, 1.0);
+      // Prepare y at +limit on even bins and -limit on odd bins after every write
+      poke_value = new[cfg.win_length];
+      foreach (poke_value[b]) poke_value[b] = (b % 2 == 0) ? int'(max_hp) : int'(-max_hp - 1);
+      poke_mode = POKE_SATURATE;
+      start_run(cfg, "strain saturation");
+      wait_pulses(pulses, 64'(pulses + 4) * 5400);
+      end_run();
+      check_gauge_run("strain saturation");
 
-    // Prepare y at +limit on even bins and -limit on odd bins after every write
-    poke_value = new[cfg.win_length];
-    foreach (poke_value[b]) poke_value[b] = (b % 2 == 0) ? int'(max_hp) : int'(-max_hp - 1);
-    poke_mode = POKE_SATURATE;
-    start_run(cfg, "strain saturation");
-    wait_pulses(pulses, 64'(pulses + 4) * 5400);
-    end_run();
-    check_gauge_run("strain saturation");
-
-    // Bins pushed further into saturation keep Delta as their output
-    for (int n = 1; n < int'(totals.pulses); n++) begin
-      jd_gauge_pulse exp = results[n];
-      if (trace_of[n] < 0) continue;
-      for (int b = int'(cfg.gauge); b < int'(cfg.win_length); b++) begin
-        longint y0 = poke_value[b];
-        longint delta = exp.w[b] / 256;
-        shortint got = env.sink.traces[trace_of[n]].samples[b];
-        longint want = delta > 32767 ? 32767 : (delta < -32767 ? -32767 : delta);
-        if (!exp.pair_good[b] || delta == 0) continue;
-        if (!((y0 > 0 && delta > 0) || (y0 < 0 && delta < 0))) continue;
-        at_limit++;
-        if (b >= 400 && b < 400 + int'(cfg.gauge)) tone_bins++;
-        check(longint'(got) == want, $sformatf("pulse %0d bin %0d: y at the limit, Delta %0d, output %0d", n, b,
-                                               delta, got));
-        check(longint'(hp_written[n][b]) == y0, $sformatf("pulse %0d bin %0d: written y %0d, expected the limit %0d",
-                                                          n, b, hp_written[n][b], y0));
-      end
-    end
-    $display("strain saturation: %0d outputs with y at the limit and Delta pushing further, %0d of them at the tone",
-             at_limit, tone_bins);
-    check(at_limit >= 1000, "too few saturated bins with a step");
-    check(tone_bins >= 100, "too few saturated bins at the tone");
-  endtask
-
-  // Host backpressure: overflow in mid-trace, then a stall across whole traces
-  task automatic test_hostbp();
-    jd_pulse_cfg cfg = make_cfg(16, 0, 8, 1, 6);
-    int unsigned pulses = 16;
-    int unsigned lossy = 0;
-    jd_axis_sink::window_t stall;
-    add_tone(cfg, 300, 1.0, 0.05, 0.0);
-    build_scene(cfg, 1.0);
-    env.sink.ready_prob = 0.6;
-    start_run(cfg, "hostbp");
-
-    // First stall from the middle of trace 2 for 2.6 periods
-    while (!(env.sink.traces.size() - trace_base == 2 && env.sink.in_frame())) wait_cycles(1);
-    wait_cycles(40);
-    stall.start = env.cycle;
-    stall.stop = env.cycle + 13900;
-    env.sink.stall_windows.push_back(stall);
-    $display("[%0d] TREADY low until cycle %0d", env.cycle, stall.stop);
-
-    // Second stall across five whole periods
-    wait_pulses(8, 64'(12) * 5400);
-    stall.start = env.cycle;
-    stall.stop = env.cycle + 27000;
-    env.sink.stall_windows.push_back(stall);
-    $display("[%0d] TREADY low until cycle %0d", env.cycle, stall.stop);
-    wait_pulses(pulses, 64'(pulses + 4) * 5400);
-    wait_cycles(6000);
-    end_run();
-    check_gauge_run("hostbp");
-    for (int i = int'(trace_base); i < env.sink.traces.size(); i++)
-      if (env.sink.traces[i].host_lost != 0) lossy++;
-    $display("hostbp: %0d traces with owed samples, %0d traces skipped, %0d samples lost", lossy,
-             totals.skipped_traces, totals.host_lost);
-    check(lossy != 0, "no trace lost samples to the host");
-    check(totals.skipped_traces != 0, "no trace was skipped");
-    check(env.sink.truncated == 0 && env.sink.resync_beats == 0, "stream parser lost framing");
-  endtask
-
-  // High-pass impulse prepared in the records, then quiet pulses with Delta = 0 exactly
-  task automatic test_dr8();
-    jd_pulse_cfg cfg = make_cfg(1, 0, 10, 0, 0);
-    int unsigned pulses;
-    int unsigned k;
-    int fd;
-    int unsigned outside = 0, stuck_bad = 0;
-    int half;
-    if (!$value$plusargs("hp_k=%d", k)) k = 10;
-    if (!$value$plusargs("pulses=%d", pulses)) pulses = 200;
-    half = 1 << (k - 1);
-
-    // One period of 5336 cycles repeats the carrier and the NCO exactly, so every pulse sees the same samples
-    cfg.period_ns = 10005;
-    cfg.win_length = 32;
-    cfg.hp_k = k;
-    cfg.fade_thresh = 0;
-    env.adc.source = jd_converter::SRC_ZERO;
-    env.synth.simple = 1;
-    use_tone = 1;
-
-    // Impulse values across the range, the dead band edges and zero
-    poke_value = '{NoPoke, 536870911, -536870912, 256000, -256000, 100000, -77777, 5000, -5000, half - 1, -half,
-                   half, -half - 1, 600, -600, 1, -1, 0, 3 * half, -3 * half, 12345678, -12345678, 40 * half,
-                   -40 * half, 2 * half + 1, -2 * half - 1, 7, -7, 999999, -999999, 65536, -65536};
-    poke_mode = POKE_IMPULSE;
-    start_run(cfg, "dr8");
-    $display("[%0d] dr8: k = %0d, %0d quiet pulses of period %0d ns", env.cycle, k, pulses, cfg.period_ns);
-    wait_pulses(pulses + 1, 64'(pulses + 4) * 5400);
-    end_run();
-    check_gauge_run("dr8");
-
-    // Every quiet pulse has Delta = 0, so y follows the leak alone
-    for (int n = 1; n < int'(totals.pulses); n++)
-      for (int b = 1; b < 32; b++) begin
-        check(results[n].pair_good[b], $sformatf("pulse %0d bin %0d: pair not good in a quiet run", n, b));
-        check(results[n].w[b] == hp_written[n][b], $sformatf("pulse %0d bin %0d: output word %0d, y %0d", n, b,
-                                                            results[n].w[b], hp_written[n][b]));
-      end
-
-    // Distance from the exact-arithmetic decay stays inside the dead band
-    for (int b = 1; b < 32; b++) begin
-      real a = 1.0 - 1.0 / real'(1 << k);
-      real exact = real'(poke_value[b]);
+      // Bins pushed further into saturation keep Delta as their output
       for (int n = 1; n < int'(totals.pulses); n++) begin
-        real diff;
-        exact = exact * a;
-        diff = real'(hp_written[n][b]) - exact;
-        if (diff > real'(half) || diff < -real'(half)) begin
-          outside++;
-          if (outside <= 4)
-            check(0, $sformatf("bin %0d pulse %0d: y %0d, exact decay %0.1f, outside the dead band %0d", b, n,
-                               hp_written[n][b], exact, half));
+        jd_gauge_pulse exp = results[n];
+        if (trace_of[n] < 0) continue;
+        for (int b = int'(cfg.gauge); b < int'(cfg.win_length); b++) begin
+          longint y0 = poke_value[b];
+          longint delta = exp.w[b] / 256;
+          shortint got = env.sink.traces[trace_of[n]].samples[b];
+          longint want = delta > 32767 ? 32767 : (delta < -32767 ? -32767 : delta);
+          if (!exp.pair_good[b] || delta == 0) continue;
+          if (!((y0 > 0 && delta > 0) || (y0 < 0 && delta < 0))) continue;
+          at_limit++;
+          if (b >= 400 && b < 400 + int'(cfg.gauge)) tone_bins++;
+          check(longint'(got) == want, $sformatf("pulse %0d bin %0d: y at the limit, Delta %0d, output %0d", n, b,
+                                                 delta, got));
+          check(longint'(hp_written[n][b]) == y0, $sformatf("pulse %0d bin %0d: written y %0d, expected the limit %0d",
+                                                            n, b, hp_written[n][b], y0));
         end
       end
-      if (poke_value[b] >= -half && poke_value[b] < half && hp_written[totals.pulses-1][b] != poke_value[b]) stuck_bad++;
-    end
-    check(stuck_bad == 0, $sformatf("%0d bins inside the dead band moved", stuck_bad));
+      $display("strain saturation: %0d outputs with y at the limit and Delta pushing further, %0d of them at the tone",
+               at_limit, tone_bins);
+      check(at_limit >= 1000, "too few saturated bins with a step");
+      check(tone_bins >= 100, "too few saturated bins at the tone");
+    endtask
 
-    // Export y for the SciPy check
-    if (dump_dir != "") begin
-      void'($system({"mkdir -p ", dump_dir}));
-      fd = $fopen({dump_dir, "/hp_decay.txt"}, "w");
-      check(fd != 0, {"cannot write ", dump_dir, "/hp_decay.txt"});
-      if (fd != 0) begin
-        $fdisplay(fd, "# k pulses, then one line per bin: y after the impulse, then y written by each quiet pulse");
-        $fdisplay(fd, "%0d %0d", k, totals.pulses - 1);
+    // Host backpressure: overflow in mid-trace, then a stall across whole traces
+    task test_hostbp();
+      jd_pulse_cfg cfg = make_cfg(16, 0, 8, 1, 6);
+      int unsigned pulses = 16;
+      int unsigned lossy = 0;
+      jd_axis_sink::window_t stall;
+      add_tone(cfg, 300, 1.0, 0.05, 0.0);
+      build_scene(cfg, 1.0);
+      env.sink.ready_prob = 0.6;
+      start_run(cfg, "hostbp");
+
+      // First stall from the middle of trace 2 for 2.6 periods
+      while (!(env.sink.traces.size() - trace_base == 2 && env.sink.in_frame())) wait_cycles(1);
+      wait_cycles(40);
+      stall.start = env.cycle;
+      stall.stop = env.cycle + 13900;
+      env.sink.stall_windows.push_back(stall);
+      $display("[%0d] TREADY low until cycle %0d", env.cycle, stall.stop);
+
+      // Second stall across five whole periods
+      wait_pulses(8, 64'(12) * 5400);
+      stall.start = env.cycle;
+      stall.stop = env.cycle + 27000;
+      env.sink.stall_windows.push_back(stall);
+      $display("[%0d] TREADY low until cycle %0d", env.cycle, stall.stop);
+      wait_pulses(pulses, 64'(pulses + 4) * 5400);
+      wait_cycles(6000);
+      end_run();
+      check_gauge_run("hostbp");
+      for (int i = int'(trace_base); i < env.sink.traces.size(); i++)
+        if (env.sink.traces[i].host_lost != 0) lossy++;
+      $display("hostbp: %0d traces with owed samples, %0d traces skipped, %0d samples lost", lossy,
+               totals.skipped_traces, totals.host_lost);
+      check(lossy != 0, "no trace lost samples to the host");
+      check(totals.skipped_traces != 0, "no trace was skipped");
+      check(env.sink.truncated == 0 && env.sink.resync_beats == 0, "stream parser lost framing");
+    endtask
+
+    // High-pass impulse prepared in the records, then quiet pulses with Delta = 0 exactly
+    task test_dr8();
+      jd_pulse_cfg cfg = make_cfg(1, 0, 10, 0, 0);
+      int unsigned pulses;
+      int unsigned k;
+      int fd;
+      int unsigned outside = 0, stuck_bad = 0;
+      int half;
+      if (!$value$plusargs("hp_k=%d", k)) k = 10;
+      if (!$value$plusargs("pulses=%d", pulses)) pulses = 200;
+      half = 1 << (k - 1);
+
+      // One period of 5336 cycles repeats the carrier and the NCO exactly, so every pulse sees the same samples
+      cfg.period_ns = 10005;
+      cfg.win_length = 32;
+      cfg.hp_k = k;
+      cfg.fade_thresh = 0;
+      env.adc.source = jd_converter::SRC_ZERO;
+      env.synth.simple = 1;
+      use_tone = 1;
+
+      // Impulse values across the range, the dead band edges and zero
+      poke_value = '{NoPoke, 536870911, -536870912, 256000, -256000, 100000, -77777, 5000, -5000, half - 1, -half,
+                     half, -half - 1, 600, -600, 1, -1, 0, 3 * half, -3 * half, 12345678, -12345678, 40 * half,
+                     -40 * half, 2 * half + 1, -2 * half - 1, 7, -7, 999999, -999999, 65536, -65536};
+      poke_mode = POKE_IMPULSE;
+      start_run(cfg, "dr8");
+      $display("[%0d] dr8: k = %0d, %0d quiet pulses of period %0d ns", env.cycle, k, pulses, cfg.period_ns);
+      wait_pulses(pulses + 1, 64'(pulses + 4) * 5400);
+      end_run();
+      check_gauge_run("dr8");
+
+      // Every quiet pulse has Delta = 0, so y follows the leak alone
+      for (int n = 1; n < int'(totals.pulses); n++)
         for (int b = 1; b < 32; b++) begin
-          string line = $sformatf("%0d", poke_value[b]);
-          for (int n = 1; n < int'(totals.pulses); n++) line = {line, $sformatf(" %0d", hp_written[n][b])};
-          $fdisplay(fd, "%s", line);
+          check(results[n].pair_good[b], $sformatf("pulse %0d bin %0d: pair not good in a quiet run", n, b));
+          check(results[n].w[b] == hp_written[n][b], $sformatf("pulse %0d bin %0d: output word %0d, y %0d", n, b,
+                                                              results[n].w[b], hp_written[n][b]));
         end
-        $fclose(fd);
-        $display("[%0d] y sequences written to %s/hp_decay.txt", env.cycle, dump_dir);
-      end
-    end
-    $display("dr8: k = %0d, %0d quiet pulses run, %0d values outside the dead band", k, totals.pulses - 1, outside);
-  endtask
 
-  task automatic run_test(string name);
-    case (name)
-      "gauge": test_gauge();
-      "dr2": test_dr2();
-      "saturation": test_saturation();
-      "hostbp": test_hostbp();
-      "dr8": test_dr8();
-      default: check(0, {"unknown test ", name});
-    endcase
-  endtask
+      // Distance from the exact-arithmetic decay stays inside the dead band
+      for (int b = 1; b < 32; b++) begin
+        real a = 1.0 - 1.0 / real'(1 << k);
+        real exact = real'(poke_value[b]);
+        for (int n = 1; n < int'(totals.pulses); n++) begin
+          real diff;
+          exact = exact * a;
+          diff = real'(hp_written[n][b]) - exact;
+          if (diff > real'(half) || diff < -real'(half)) begin
+            outside++;
+            if (outside <= 4)
+              check(0, $sformatf("bin %0d pulse %0d: y %0d, exact decay %0.1f, outside the dead band %0d", b, n,
+                                 hp_written[n][b], exact, half));
+          end
+        end
+        if (poke_value[b] >= -half && poke_value[b] < half && hp_written[totals.pulses-1][b] != poke_value[b]) stuck_bad++;
+      end
+      check(stuck_bad == 0, $sformatf("%0d bins inside the dead band moved", stuck_bad));
+
+      // Export y for the SciPy check
+      if (dump_dir != "") begin
+        void'($system({"mkdir -p ", dump_dir}));
+        fd = $fopen({dump_dir, "/hp_decay.txt"}, "w");
+        check(fd != 0, {"cannot write ", dump_dir, "/hp_decay.txt"});
+        if (fd != 0) begin
+          $fdisplay(fd, "# k pulses, then one line per bin: y after the impulse, then y written by each quiet pulse");
+          $fdisplay(fd, "%0d %0d", k, totals.pulses - 1);
+          for (int b = 1; b < 32; b++) begin
+            string line = $sformatf("%0d", poke_value[b]);
+            for (int n = 1; n < int'(totals.pulses); n++) line = {line, $sformatf(" %0d", hp_written[n][b])};
+            $fdisplay(fd, "%s", line);
+          end
+          $fclose(fd);
+          $display("[%0d] y sequences written to %s/hp_decay.txt", env.cycle, dump_dir);
+        end
+      end
+      $display("dr8: k = %0d, %0d quiet pulses run, %0d values outside the dead band", k, totals.pulses - 1, outside);
+    endtask
+
+    task run_test(string name);
+      case (name)
+        "gauge": test_gauge();
+        "dr2": test_dr2();
+        "saturation": test_saturation();
+        "hostbp": test_hostbp();
+        "dr8": test_dr8();
+        default: check(0, {"unknown test ", name});
+      endcase
+    endtask
