@@ -75,6 +75,7 @@ task automatic test_launch_grid();
     end
     rd(RegPulseIndexLo, value);
     check(value >= 11, $sformatf("PULSE_INDEX_LO %0d after 12 launches", value));
+    check(zero_records > 0, "no record written while the input was zero");
     wr(RegCmd, 32'h4);
     wr(RegCtrl, 0);
     wait_cycles(20_000);
@@ -620,22 +621,24 @@ task automatic test_converter();
   check(last_trailer[95:72] == 64 && last_trailer[127:120] == 8'hE5,
         $sformatf("trailer overranged count %0d", last_trailer[95:72]));
 
-  // Trim saturation overranges codes below full scale
-  adc_mode = 4;
+  // Trim saturation overranges codes below full scale, positive on X and negative on Y
   wr(RegTrimXGain, 32'h8000);
   wr(RegTrimYGain, 32'h8000);
-  wr(RegCntOverrange, 0);
-  launch_dec.clear();
-  wr(RegCtrl, 1);
-  arm_after(30_000, t0);
-  wait_launches(3, 200_000);
-  wait_cycles(3000);
-  wr(RegCtrl, 0);
-  wait_cycles(6000);
-  rd(RegCntOverrange, overranged);
-  check(overranged == 64 * launch_dec.rise_cycle.size(),
-        $sformatf("CNT_OVERRANGE %0d after %0d saturating windows of 64 bins", overranged,
-                  launch_dec.rise_cycle.size()));
+  for (int mode = 4; mode <= 5; mode++) begin
+    adc_mode = mode;
+    wr(RegCntOverrange, 0);
+    launch_dec.clear();
+    wr(RegCtrl, 1);
+    arm_after(30_000, t0);
+    wait_launches(3, 200_000);
+    wait_cycles(3000);
+    wr(RegCtrl, 0);
+    wait_cycles(6000);
+    rd(RegCntOverrange, overranged);
+    check(overranged == 64 * launch_dec.rise_cycle.size(),
+          $sformatf("%s saturation: CNT_OVERRANGE %0d after %0d windows of 64 bins",
+                    mode == 4 ? "positive" : "negative", overranged, launch_dec.rise_cycle.size()));
+  end
 endtask
 
 task automatic run_test(string name);

@@ -161,6 +161,8 @@ module tb_timing;
   logic [13:0] ramp_code;
   logic [14:0] prbs_history;
   int inject_errors;
+  bit nonzero_input;
+  int zero_records;
   logic [127:0] last_trailer;
 
   jd_time_model time_model;
@@ -236,15 +238,17 @@ module tb_timing;
         end
         2: code = prbs_code();
         3: code = 14'h1FFF;
-        4: code = 14'd6000;
+        4, 5: code = 14'd6000;
         default: code = '0;
       endcase
       if (inject_errors > 0 && lane == 1) begin
         code = code ^ 14'h0004;
         inject_errors--;
       end
-      adc_x[lane] <= code;
-      adc_y[lane] <= (adc_mode == 3) ? 14'h2000 : (adc_mode == 4) ? -14'sd6000 : code;
+      adc_x[lane] <= (adc_mode == 5) ? 14'd0 : code;
+      adc_y[lane] <= (adc_mode == 3) ? 14'h2000 : (adc_mode == 4) ? 14'd0
+          : (adc_mode == 5) ? -14'sd6000 : code;
+      if (adc_mode != 0) nonzero_input = 1;
     end
   end
 
@@ -268,6 +272,14 @@ module tb_timing;
         mem.writes++;
       end
       if (axi_req.w_valid && axi_rsp.w_ready && axi_req.w.last) mem.b_owed++;
+
+      // Zero input must give records with zero samples
+      if (axi_req.w_valid && axi_rsp.w_ready && !nonzero_input) begin
+        check(axi_req.w.data[127:68] == '0 && axi_req.w.data[255:196] == '0,
+              $sformatf("record samples 0x%h and 0x%h written for a zero input",
+                        axi_req.w.data[255:196], axi_req.w.data[127:68]));
+        zero_records += 2;
+      end
       if (axi_rsp.b_valid && axi_req.b_ready) axi_rsp.b_valid <= 0;
       if ((!axi_rsp.b_valid || axi_req.b_ready) && mem.b_owed > 0) begin
         axi_rsp.b_valid <= 1;
@@ -490,6 +502,8 @@ module tb_timing;
     ramp_code = 14'h1234;
     prbs_history = 15'h4A5D;
     inject_errors = 0;
+    nonzero_input = 0;
+    zero_records = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "launch_grid";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
