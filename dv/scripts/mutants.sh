@@ -28,7 +28,8 @@ run_one() {
     echo "$id ERROR build failed" > "$out/$id.result"
     return
   fi
-  make -C "$copy" --no-print-directory BUILD=build "run-$test" > "$out/$id.run.log" 2>&1
+  mkdir -p "$copy/build/runs"
+  make -C "$copy" --no-print-directory BUILD=build "build/runs/$test.result" > "$out/$id.run.log" 2>&1
   local status
   status=$(cat "$copy/build/runs/$test.result" 2>/dev/null || echo MISSING)
   case $status in
