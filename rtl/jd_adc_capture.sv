@@ -250,7 +250,7 @@ module jd_adc_capture (
     end
   end
 
-  assign cap_events_o = '{ovr_bin: ovr_bin_q, tp_err: tp_error_q};
+  assign cap_events_o = '{ovr_bin: ovr_bin_q, tp_err: tp_error_q, win_overlap: 1'b0};
   assign cap_status_o = '{
           tp_lock_x: tp_lock_x,
           tp_lock_y: tp_lock_y,

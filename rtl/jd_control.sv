@@ -445,6 +445,10 @@ module jd_control (
     counter_event[CntDoubled] = servo_events_i.doubled;
     counter_event[CntMissing] = servo_events_i.missing;
     counter_event[CntOutside] = servo_events_i.outside;
+    counter_event[CntLockGained] = servo_events_i.lock_gained;
+    counter_event[CntLockLost] = servo_events_i.lock_lost;
+    counter_event[CntRefReturn] = servo_events_i.ref_return;
+    counter_event[CntWinOverlap] = cap_events_i.win_overlap;
   end
 
   // Clear a counter on any write to it
@@ -496,6 +500,8 @@ module jd_control (
     irq_event[IrqTpErr] = cap_events_i.tp_err;
     irq_event[IrqIdle] = idle_d && !idle_q && drain_q;
     irq_event[IrqTsNew] = servo_events_i.ts_new;
+    irq_event[IrqRefReturn] = servo_events_i.ref_return;
+    irq_event[IrqWinOverlap] = cap_events_i.win_overlap;
   end
 
   // Clear on a written 1, but let a new event win
@@ -606,6 +612,11 @@ module jd_control (
     servo_regs_o.lock_thresh = rw_q[RwLockThresh][15:0];
     servo_regs_o.lock_count = rw_q[RwLockCount][7:0];
     servo_regs_o.loss_count = rw_q[RwLossCount][7:0];
+    servo_regs_o.kp_shift = rw_q[RwServoShift][4:0];
+    servo_regs_o.ki_shift = rw_q[RwServoShift][12:8];
+    servo_regs_o.avg_log2 = rw_q[RwServoShift][19:16];
+    servo_regs_o.freq_gain = rw_q[RwServoFreq][15:0];
+    servo_regs_o.freq_shift = rw_q[RwServoFreq][20:16];
   end
 
   assign irq_o = irq_q;

@@ -73,6 +73,8 @@ package jd_ctrl_pkg;
   localparam reg_addr_t AddrRefTsFrac = 12'h134;
   localparam reg_addr_t AddrPhaseErr = 12'h138;
   localparam reg_addr_t AddrDacAvg = 12'h13C;
+  localparam reg_addr_t AddrServoShift = 12'h140;
+  localparam reg_addr_t AddrServoFreq = 12'h144;
 
   // ADC capture and matched filter
   localparam reg_addr_t AddrTrimXOffset = 12'h180;
@@ -176,6 +178,7 @@ package jd_ctrl_pkg;
   localparam logic [15:0] AcceptWinReset = 16'd1000;
   localparam logic [7:0] LockCountReset = 8'd8;
   localparam logic [7:0] LossCountReset = 8'd3;
+  localparam logic [31:0] ServoShiftReset = 32'h0004_0000;
   localparam logic [15:0] TrimGainReset = 16'h4000;
 
   // Configuration limits
@@ -222,10 +225,14 @@ package jd_ctrl_pkg;
     CntGlitch = 5'd14,
     CntDoubled = 5'd15,
     CntMissing = 5'd16,
-    CntOutside = 5'd17
+    CntOutside = 5'd17,
+    CntLockGained = 5'd18,
+    CntLockLost = 5'd19,
+    CntRefReturn = 5'd20,
+    CntWinOverlap = 5'd21
   } counter_e;
 
-  localparam int unsigned NumCounters = 18;
+  localparam int unsigned NumCounters = 22;
 
   // Interrupt sources
   typedef enum logic [4:0] {
@@ -253,10 +260,12 @@ package jd_ctrl_pkg;
     IrqLockLost = 5'd21,
     IrqTpErr = 5'd22,
     IrqIdle = 5'd23,
-    IrqTsNew = 5'd24
+    IrqTsNew = 5'd24,
+    IrqRefReturn = 5'd25,
+    IrqWinOverlap = 5'd26
   } irq_e;
 
-  localparam int unsigned NumIrqs = 25;
+  localparam int unsigned NumIrqs = 27;
 
   // Plain read-write registers
   typedef enum logic [5:0] {
@@ -305,10 +314,12 @@ package jd_ctrl_pkg;
     RwTrimXGain = 6'd42,
     RwTrimYOffset = 6'd43,
     RwTrimYGain = 6'd44,
-    RwTpCtrl = 6'd45
+    RwTpCtrl = 6'd45,
+    RwServoShift = 6'd46,
+    RwServoFreq = 6'd47
   } rw_reg_e;
 
-  localparam int unsigned NumRw = 46;
+  localparam int unsigned NumRw = 48;
 
   typedef struct packed {
     reg_addr_t addr;
@@ -320,7 +331,7 @@ package jd_ctrl_pkg;
   // Address, writable bits, reset value and shadow flag of each register
   localparam rw_desc_t RwTable[NumRw] = '{
       '{AddrCtrl, 32'h0000_0001, 32'h0, 1'b0},
-      '{AddrIrqEnable, 32'h01FF_FFFF, 32'h0, 1'b0},
+      '{AddrIrqEnable, 32'h07FF_FFFF, 32'h0, 1'b0},
       '{AddrPeriodNs, 32'h00FF_FFFF, 32'(PeriodNsReset), 1'b1},
       '{AddrPeriodFrac, 32'hFFFF_FFFF, 32'h0, 1'b1},
       '{AddrRoundTripNs, 32'h00FF_FFFF, 32'h0, 1'b1},
@@ -364,7 +375,9 @@ package jd_ctrl_pkg;
       '{AddrTrimXGain, 32'h0000_FFFF, 32'(TrimGainReset), 1'b0},
       '{AddrTrimYOffset, 32'h0000_FFFF, 32'h0, 1'b0},
       '{AddrTrimYGain, 32'h0000_FFFF, 32'(TrimGainReset), 1'b0},
-      '{AddrTpCtrl, 32'h0000_0003, 32'h0, 1'b0}
+      '{AddrTpCtrl, 32'h0000_0003, 32'h0, 1'b0},
+      '{AddrServoShift, 32'h000F_1F1F, ServoShiftReset, 1'b0},
+      '{AddrServoFreq, 32'h001F_FFFF, 32'h0, 1'b0}
   };
 
 endpackage

@@ -323,6 +323,11 @@ package jd_pkg;
     logic [15:0] lock_thresh;
     logic [7:0] lock_count;
     logic [7:0] loss_count;
+    logic [4:0] kp_shift;
+    logic [4:0] ki_shift;
+    logic [3:0] avg_log2;
+    logic [15:0] freq_gain;
+    logic [4:0] freq_shift;
   } servo_regs_t;
 
   typedef struct packed {
@@ -367,6 +372,7 @@ package jd_pkg;
   typedef struct packed {
     logic ovr_bin;
     logic tp_err;
+    logic win_overlap;
   } cap_events_t;
 
   typedef struct packed {
@@ -403,6 +409,7 @@ package jd_pkg;
     logic ref_loss;
     logic lock_gained;
     logic lock_lost;
+    logic ref_return;
     logic ts_new;
   } servo_events_t;
 

@@ -86,7 +86,9 @@ module jd_pps_servo (
   assign unused = ^{ref_phase_ns_i, ref_phase_frac_i, tb_regs_i.ref_interval, tb_regs_i.pps_width,
                     tb_regs_i.ser_latency, servo_regs_i.loop_en, servo_regs_i.dac_manual,
                     servo_regs_i.accept_win, servo_regs_i.kp, servo_regs_i.ki,
-                    servo_regs_i.lock_thresh, servo_regs_i.lock_count, servo_regs_i.loss_count};
+                    servo_regs_i.lock_thresh, servo_regs_i.lock_count, servo_regs_i.loss_count,
+                    servo_regs_i.kp_shift, servo_regs_i.ki_shift, servo_regs_i.avg_log2,
+                    servo_regs_i.freq_gain, servo_regs_i.freq_shift};
 
   // Invariants
   `JD_SERVO_ASSERT(a_no_step, !servo_step_o.valid)

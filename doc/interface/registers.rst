@@ -81,6 +81,8 @@ IRQ bit       Name               Set by
 22            TP_ERR             The test-pattern checker counted an error
 23            IDLE               STATUS.IDLE rose after ENABLE was cleared
 24            TS_NEW             A new reference timestamp was stored
+25            REF_RETURN         The reference returned after a loss
+26            WIN_OVERLAP        A launch was refused because its window would overlap the previous one
 ============  =================  ==================================================================
 
 Shadow configuration
@@ -160,6 +162,8 @@ Address  Name            Type    Reset        Fields
 0x134    REF_TS_FRAC     RO      0x0          [31:0] latched fraction
 0x138    PHASE_ERR       RO      0x0          Signed phase error of the last interval
 0x13C    DAC_AVG         RO      0x0          [19:0] averaged DAC word
+0x140    SERVO_SHIFT     RW      0x40000      [4:0] KP_SHIFT, [12:8] KI_SHIFT, [19:16] AVG_LOG2
+0x144    SERVO_FREQ      RW      0x0          [15:0] FREQ_GAIN, [20:16] FREQ_SHIFT
 =======  ==============  ======  ===========  ==============================================================
 
 The loop fields (LOOP_EN, gains, thresholds, counts) are stored and read back. The loop itself is not part of this release, so they have no effect yet.
@@ -213,6 +217,10 @@ Address  Name                   Counts
 0x23C    CNT_DOUBLED            Doubled reference edges
 0x240    CNT_MISSING            Missing reference edges
 0x244    CNT_OUTSIDE            Reference edges outside the window
+0x248    CNT_LOCK_GAINED        Lock declarations
+0x24C    CNT_LOCK_LOST          Losses of lock
+0x250    CNT_REF_RETURN         Returns of the reference after a loss
+0x254    CNT_WIN_OVERLAP        Launches refused because their window would overlap
 =======  =====================  ==========================================
 
 APPLY and arming
