@@ -51,7 +51,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A 24-bit high-pass state at k = 10 stuck at 511 LSB when the fiber went quiet.
      - medium
      - Stored samples reduced to 15 bits, state widened to 30 bits with 8 fraction bits, leak rounded to nearest, y saturated, k from 4 to 16.
-     - ``dr8_k10`` and ``dr8_k16`` (impulse and 2,000 quiet pulses, SciPy lfilter cross-check). The full 10^4 pulses run by name as ``dr8_k10_long`` and ``dr8_k16_long``, outside ``make test``.
+     - ``dr8_k10`` and ``dr8_k16`` (impulse and 2,000 quiet pulses, SciPy lfilter cross-check). The full 10^4 pulses run by name as ``make run-dr8_k10_long`` and ``make run-dr8_k16_long``, outside ``make test``, and both passed (results in the README).
    * - DR-9
      - The formal property "written exactly once" failed within a few bursts because full buffers drop write bursts.
      - medium
