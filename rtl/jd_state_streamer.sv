@@ -16,11 +16,20 @@ module jd_state_streamer (
 
   import jd_pkg::*;
 
+  localparam int unsigned Slots = 32;
+  localparam int unsigned SlotWidth = $clog2(Slots);
+
   logic res_valid;
   logic [SeqWidth-1:0] res_seq;
   logic [BurstIndexWidth:0] res_burst;
-  logic [BurstIndexWidth-1:0] map_rd_idx;
-  logic map_rd_bit;
+  logic map_lookup;
+  logic [BurstIndexWidth-1:0] map_lookup_idx;
+  logic [SlotWidth-1:0] map_lookup_slot;
+  logic map_idle;
+  logic map_room;
+  logic map_answer;
+  logic [SlotWidth-1:0] map_answer_slot;
+  logic map_answer_bit;
   logic map_drop;
   logic [BurstIndexWidth-1:0] map_drop_idx;
   logic map_fail;
@@ -32,33 +41,40 @@ module jd_state_streamer (
   logic idle_q;
 
   // Read side
-  jd_stream_read u_read (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .enable_i   (enable_i),
-      .ring_i     (ring_i),
-      .rec_req_i  (rec_req_i),
-      .rec_rsp_o  (rec_rsp_o),
-      .ar_valid_o (axi_req_o.ar_valid),
-      .ar_o       (axi_req_o.ar),
-      .r_ready_o  (axi_req_o.r_ready),
-      .ar_ready_i (axi_rsp_i.ar_ready),
-      .r_valid_i  (axi_rsp_i.r_valid),
-      .r_id_i     (axi_rsp_i.r_id),
-      .r_data_i   (axi_rsp_i.r_data),
-      .r_error_i  (axi_rsp_i.r_resp[1]),
-      .r_last_i   (axi_rsp_i.r_last),
-      .res_valid_i(res_valid),
-      .res_seq_i  (res_seq),
-      .res_burst_i(res_burst),
-      .map_idx_o  (map_rd_idx),
-      .map_bit_i  (map_rd_bit),
-      .late_o     (stream_events_o.late),
-      .skipped_o  (stream_events_o.skipped),
-      .stale_o    (stream_events_o.stale),
-      .rerr_bin_o (stream_events_o.rerr_bin),
-      .rerr_o     (stream_events_o.rerr),
-      .idle_o     (read_idle)
+  jd_stream_read #(
+      .Slots(Slots)
+  ) u_read (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (enable_i),
+      .ring_i           (ring_i),
+      .rec_req_i        (rec_req_i),
+      .rec_rsp_o        (rec_rsp_o),
+      .ar_valid_o       (axi_req_o.ar_valid),
+      .ar_o             (axi_req_o.ar),
+      .r_ready_o        (axi_req_o.r_ready),
+      .ar_ready_i       (axi_rsp_i.ar_ready),
+      .r_valid_i        (axi_rsp_i.r_valid),
+      .r_id_i           (axi_rsp_i.r_id),
+      .r_data_i         (axi_rsp_i.r_data),
+      .r_error_i        (axi_rsp_i.r_resp[1]),
+      .r_last_i         (axi_rsp_i.r_last),
+      .res_valid_i      (res_valid),
+      .res_seq_i        (res_seq),
+      .res_burst_i      (res_burst),
+      .map_lookup_o     (map_lookup),
+      .map_idx_o        (map_lookup_idx),
+      .map_slot_o       (map_lookup_slot),
+      .map_idle_i       (map_idle),
+      .map_answer_i     (map_answer),
+      .map_answer_slot_i(map_answer_slot),
+      .map_answer_bit_i (map_answer_bit),
+      .late_o           (stream_events_o.late),
+      .skipped_o        (stream_events_o.skipped),
+      .stale_o          (stream_events_o.stale),
+      .rerr_bin_o       (stream_events_o.rerr_bin),
+      .rerr_o           (stream_events_o.rerr),
+      .idle_o           (read_idle)
   );
 
   // Write side
@@ -78,6 +94,7 @@ module jd_state_streamer (
       .b_valid_i      (axi_rsp_i.b_valid),
       .b_id_i         (axi_rsp_i.b_id),
       .b_error_i      (axi_rsp_i.b_resp[1]),
+      .map_room_i     (map_room),
       .map_drop_o     (map_drop),
       .map_drop_idx_o (map_drop_idx),
       .map_fail_o     (map_fail),
@@ -94,18 +111,25 @@ module jd_state_streamer (
 
   // Failed-write map
   jd_stream_fail_map #(
-      .Bursts(1 << BurstIndexWidth)
+      .Bursts   (1 << BurstIndexWidth),
+      .SlotWidth(SlotWidth)
   ) u_fail_map (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .set_a_i    (map_drop),
-      .set_a_idx_i(map_drop_idx),
-      .set_b_i    (map_fail),
-      .set_b_idx_i(map_fail_idx),
-      .clear_i    (map_clear),
-      .clear_idx_i(map_clear_idx),
-      .rd_idx_i   (map_rd_idx),
-      .rd_bit_o   (map_rd_bit)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .drop_i        (map_drop),
+      .drop_idx_i    (map_drop_idx),
+      .fail_i        (map_fail),
+      .fail_idx_i    (map_fail_idx),
+      .clear_i       (map_clear),
+      .clear_idx_i   (map_clear_idx),
+      .room_o        (map_room),
+      .idle_o        (map_idle),
+      .lookup_i      (map_lookup),
+      .lookup_idx_i  (map_lookup_idx),
+      .lookup_slot_i (map_lookup_slot),
+      .answer_valid_o(map_answer),
+      .answer_slot_o (map_answer_slot),
+      .answer_bit_o  (map_answer_bit)
   );
 
   // Drain complete
@@ -113,7 +137,7 @@ module jd_state_streamer (
     if (!rst_ni) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= !enable_i && read_idle && write_idle;
+      idle_q <= !enable_i && read_idle && write_idle && map_idle;
     end
   end
 

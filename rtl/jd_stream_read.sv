@@ -2,7 +2,10 @@
 
 module jd_stream_read
   import jd_pkg::*;
-(
+#(
+    parameter int unsigned Slots = 32,
+    localparam int unsigned SlotWidth = $clog2(Slots)
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           enable_i,
@@ -21,8 +24,13 @@ module jd_stream_read
     input  logic                           res_valid_i,
     input  logic     [       SeqWidth-1:0] res_seq_i,
     input  logic     [  BurstIndexWidth:0] res_burst_i,
+    output logic                           map_lookup_o,
     output logic     [BurstIndexWidth-1:0] map_idx_o,
-    input  logic                           map_bit_i,
+    output logic     [      SlotWidth-1:0] map_slot_o,
+    input  logic                           map_idle_i,
+    input  logic                           map_answer_i,
+    input  logic     [      SlotWidth-1:0] map_answer_slot_i,
+    input  logic                           map_answer_bit_i,
     output logic                           late_o,
     output logic                           skipped_o,
     output logic                           stale_o,
@@ -31,8 +39,6 @@ module jd_stream_read
     output logic                           idle_o
 );
 
-  localparam int unsigned Slots = 32;
-  localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned PtrWidth = SlotWidth + 1;
   localparam int unsigned BeatsPerBurst = 16;
   localparam int unsigned BeatWidth = $clog2(BeatsPerBurst);
@@ -53,7 +59,6 @@ module jd_stream_read
     logic ram;
     logic [RamAddrWidth-1:0] addr;
     logic half;
-    logic fail;
     logic err;
     tag_t tag;
   } ro_t;
@@ -188,7 +193,6 @@ module jd_stream_read
     ro_d.ram = req_beat[0];
     ro_d.addr = {use_slot, req_beat[BeatWidth-1:1]};
     ro_d.half = req_q.bin[0];
-    ro_d.fail = slot_fail_q[use_slot];
     ro_d.err = slot_err_q[use_slot][req_beat];
     ro_d.tag = req_tag;
     consume = 1'b0;
@@ -219,10 +223,13 @@ module jd_stream_read
       ((res_dist == '0) && (res_burst_i > rd_burst_q)));
   assign ar_free = !ar_valid_q || ar_ready_i;
 
-  // Issue only in cycles without a request, so the skip jump and the issue never meet
+  // Issue only in cycles without a request, so the skip jump and the issue never meet. Issue
+  // only while the failed-write map has no update pending, so its lookup sees every resolved write.
   assign issue = enable_i && rd_valid_q && !rd_reinit_q && (rd_burst_q < rd_count_q) &&
-      !req_q.valid && (slots_used < ptr_t'(Slots)) && interlock_ok && ar_free;
+      !req_q.valid && (slots_used < ptr_t'(Slots)) && interlock_ok && ar_free && map_idle_i;
+  assign map_lookup_o = issue;
   assign map_idx_o = rd_burst_q[BurstIndexWidth-1:0];
+  assign map_slot_o = alloc_ptr_q[SlotWidth-1:0];
 
   // Next pulse geometry, taken only once the ring holds the next seq
   ring_idx_t next_idx;
@@ -349,11 +356,12 @@ module jd_stream_read
     end
   end
 
+  // Keep the map's answer for the slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_fail_q <= '0;
-    end else if (issue) begin
-      slot_fail_q[alloc_slot] <= map_bit_i;
+    end else if (map_answer_i) begin
+      slot_fail_q[map_answer_slot_i] <= map_answer_bit_i;
     end
   end
 
@@ -437,6 +445,12 @@ module jd_stream_read
     );
   end
 
+  // Take the map bit two stages after the slot is chosen, because the map answers three cycles
+  // after the issue and a hit can be asked for three cycles after the issue
+  logic [SlotWidth-1:0] ro3_slot;
+
+  assign ro3_slot = ro3_q.addr[RamAddrWidth-1-:SlotWidth];
+
   // Register the selected record
   logic [AxiDataWidth-1:0] beat_data;
 
@@ -489,7 +503,7 @@ module jd_stream_read
           status: ro3_q.status,
           ram: ro3_q.ram,
           half: ro3_q.half,
-          fail: ro3_q.fail,
+          fail: slot_fail_q[ro3_slot],
           err: ro3_q.err,
           tag: ro3_q.tag
       };
@@ -587,9 +601,6 @@ module jd_stream_read
   // Prefetch RAM port used once per cycle
   `JD_SR_ASSERT(a_ram_port, !(rbeat_valid_q && ro3_q.read && (rbeat_q.ram == ro3_q.ram)))
 
-  // A non-reinitialized pulse starts on its own slots
-  `JD_SR_ASSERT(a_slots_aligned, !flush_mismatch)
-
   // Consumption in order within the pulse
   `JD_SR_ASSERT(
       a_use_order,
@@ -601,6 +612,43 @@ module jd_stream_read
 
   // Fixed response latency
   `JD_SR_ASSERT(a_rsp_latency, rsp_q.valid == aux_req_pipe_q[RecReadLatency-1])
+
+  // The map has answered for a slot before a hit in it takes the answer
+  logic [Slots-1:0] aux_map_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aux_map_wait_q <= '0;
+    end else begin
+      if (map_answer_i) begin
+        aux_map_wait_q[map_answer_slot_i] <= 1'b0;
+      end
+      if (issue) begin
+        aux_map_wait_q[alloc_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Carry the wait with the read, dropping it when the answer lands in time for the third stage
+  logic [SlotWidth-1:0] aux_ro2_slot;
+  logic aux_wait2_q;
+  logic aux_wait3_q;
+
+  assign aux_ro2_slot = ro2_q.addr[RamAddrWidth-1-:SlotWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aux_wait2_q <= 1'b0;
+      aux_wait3_q <= 1'b0;
+    end else begin
+      aux_wait2_q <= ro_d.read && aux_map_wait_q[use_slot] &&
+          !(map_answer_i && (map_answer_slot_i == use_slot));
+      aux_wait3_q <= aux_wait2_q && !(map_answer_i && (map_answer_slot_i == aux_ro2_slot));
+    end
+  end
+
+  `JD_SR_ASSERT(a_map_in_time, !ro3_q.read || !aux_wait3_q)
+  `JD_SR_ASSERT(a_map_one_lookup, !issue || !aux_map_wait_q[alloc_slot])
 
   // Nothing accepted or requested in reset
   a_reset_quiet :

@@ -18,6 +18,7 @@ module jd_stream_write
     input  logic                          b_valid_i,
     input  logic    [     AxiIdWidth-1:0] b_id_i,
     input  logic                          b_error_i,
+    input  logic                          map_room_i,
     output logic                          map_drop_o,
     output logic    [BurstIndexWidth-1:0] map_drop_idx_o,
     output logic                          map_fail_o,
@@ -223,9 +224,10 @@ module jd_stream_write
   assign issue_aw = enable_i && (aw_ptr_q != cc_ptr_q) &&
       ((aw_ptr_q - res_ptr_q) < ptr_t'(MaxOutstanding)) && aw_free;
 
-  // Hold a discard off while a drop is reported, because both share the dropped strobe
+  // Hold a discard off while a drop is reported, because both share the dropped strobe, and
+  // while the failed-write map has no room, as for a B
   assign discard = !enable_i && (aw_ptr_q != cc_ptr_q) && (res_ptr_q == aw_ptr_q) &&
-      (wd_ptr_q == aw_ptr_q) && !aw_valid_q && !drop_q;
+      (wd_ptr_q == aw_ptr_q) && !aw_valid_q && !drop_q && b_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -369,7 +371,7 @@ module jd_stream_write
       b_ready_q <= 1'b0;
       berr_q <= 1'b0;
     end else begin
-      b_ready_q <= 1'b1;
+      b_ready_q <= map_room_i;
       berr_q <= b_accept && b_error;
       if (b_accept || discard) begin
         res_ptr_q <= res_ptr_q + ptr_t'(1'b1);

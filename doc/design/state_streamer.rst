@@ -18,7 +18,9 @@ Write buffer                1 x fakeram7_256x256        16 bursts of 16 beats
 Write address table         flops, 16 entries           Address bits 39:9 of the burst
 Attempt queue               flops, 64 entries           Valid, superseded, burst index, seq
 W FIFO                      flops, 4 beats plus output  256-bit data and WLAST
-Failed-write map            flops, 4,096 bits           One bit per burst index
+Failed-write map            1 x fakeram_256x64          One bit per burst index, in words 0 to 63
+Map written flags           flops, 64 bits              Word written since reset
+Map update queue            flops, 4 entries            Set or clear, burst index
 ==========================  ==========================  =========================================
 
 Read side
@@ -38,11 +40,11 @@ Each request of the pointer's pulse moves the pointer past the requested burst i
 Issue
 ~~~~~
 
-A read is issued in a cycle without a registered request when the pointer is valid, not on a reinitialized pulse and not past its last burst, fewer than 32 slots are in use, the interlock allows it, and the AR register is free. Skipping the request cycles halves the issue rate to one AR every two cycles, which is 32 times the needed rate, and it keeps the pointer update and the issue decision apart.
+A read is issued in a cycle without a registered request when the pointer is valid, not on a reinitialized pulse and not past its last burst, fewer than 32 slots are in use, the interlock allows it, the AR register is free, and the failed-write map has no update waiting. Skipping the request cycles halves the issue rate to one AR every two cycles, which is 32 times the needed rate, and it keeps the pointer update and the issue decision apart.
 
-The issue writes the AR register (address ``{base + burst[11:3], burst[2:0], 9'b0}``, one 28-bit add), and writes the slot entry at the allocation pointer with the low four bits of the seq, the burst index and the failed-write bit read from the map in the same cycle.
+The issue writes the AR register (address ``{base + burst[11:3], burst[2:0], 9'b0}``, one 28-bit add), and writes the slot entry at the allocation pointer with the low four bits of the seq and the burst index. It also sends a lookup of the burst's map bit, and the answer is written into the slot entry three cycles later.
 
-The interlock compares the read pointer with the write side's oldest unresolved attempt (see the write side). The read (s, k) may go when the attempt pointer is past (s-1, k): the 16-bit difference of the seqs is positive, or it is zero and the attempt's burst is greater than k. The write side registers its pointer, and the map is updated in the same cycle as the pointer moves, so a read always sees the map bit of the attempt it waited for.
+The interlock compares the read pointer with the write side's oldest unresolved attempt (see the write side). The read (s, k) may go when the attempt pointer is past (s-1, k): the 16-bit difference of the seqs is positive, or it is zero and the attempt's burst is greater than k. The write side registers its pointer and sends the map update in the cycle that the pointer moves. The update is queued by the next cycle, and a read waits until the queue is empty, so its lookup always sees the map bit of the attempt it waited for.
 
 Slots
 ~~~~~
@@ -82,6 +84,7 @@ t+1    Request registered. Ring entry at sop, slot match, arrival check, first s
 t+2    Status and RAM address registered
 t+3    RAM read enable and address driven from a register
 t+4    RAM output valid, record half and RAM selected
+t+4    Map bit of the slot taken from the slot table
 t+5    Record registered. Beat error gives RERR, tag or map bit gives STALE
 t+6    Response registered
 t+7    Response registered
@@ -121,12 +124,12 @@ AW, W and B
 
 An AW is loaded when a complete burst is waiting, fewer than 32 writes are loaded and unresolved, and the AW register is free. W reads start as soon as the burst's AW is loaded. They run ahead into a four-beat FIFO behind the W output register, limited by a count of beats read and not yet accepted (at most five). With the read, the RAM output and the FIFO write, a beat reaches the W register three cycles after its read, and five credits keep the W channel at one beat per cycle.
 
-A B response resolves the entry at res. SLVERR or DECERR sets the map bit and fires ``berr``. OKAY clears the bit unless the entry is superseded. The map gives a set priority over a clear, so a drop and an older OKAY of one burst in the same cycle leave the bit set.
+A B response resolves the entry at res. SLVERR or DECERR sets the map bit and fires ``berr``. OKAY clears the bit unless the entry is superseded. The map gives a set priority over a clear, so a drop and an older OKAY of one burst in the same cycle leave the bit set. BREADY is registered from the map's room signal, so a B is taken only when the map can queue it.
 
 Drain
 ~~~~~
 
-While ``enable_i`` is low no AW is loaded and every new burst is dropped. A complete burst that is still in the buffer is discarded once everything older has resolved (res, wd and aw equal and no AW valid). The discard moves aw, rd, wd and res together, sets the map bit through the same port as a B error and fires ``dropped``. Waiting for the older writes means a discard never needs the supersede check, because no older write of the burst can still be outstanding. A discard also waits out a cycle in which a drop is reported, so the two never fall on one ``dropped`` strobe.
+While ``enable_i`` is low no AW is loaded and every new burst is dropped. A complete burst that is still in the buffer is discarded once everything older has resolved (res, wd and aw equal and no AW valid). The discard moves aw, rd, wd and res together, sets the map bit through the same port as a B error and fires ``dropped``. Like a B, it waits for BREADY, which stands for room in the map queue. Waiting for the older writes means a discard never needs the supersede check, because no older write of the burst can still be outstanding. A discard also waits out a cycle in which a drop is reported, so the two never fall on one ``dropped`` strobe.
 
 Interlock pointer
 ~~~~~~~~~~~~~~~~~
@@ -136,29 +139,86 @@ The write side registers the oldest unresolved attempt each cycle: the (seq, bur
 Failed-write map
 ----------------
 
-The map is 4,096 flops with two set ports (drop, and B error or discard) and one clear port (B OKAY). The next value is ``(map & ~clear) | set``. The read side reads one bit through a 4,096-to-1 multiplexer from the read pointer's burst register into the slot table register.
+The map keeps bit k of the 4,096 in bit k[5:0] of word k[11:6] of a fakeram_256x64 behind the RAM wrapper. Words 64 to 255 are not used. The macro has one port and no write mask, so every update is a read-modify-write. Updates come at most once per B response, discard or drop, which is a few per burst time (64 cycles), so one sequencer that takes three cycles per update is enough.
+
+Update queue
+~~~~~~~~~~~~
+
+The write side can resolve one attempt and report one drop in the same cycle. Both go into a four-entry queue, the resolution first and the drop second, and the sequencer applies them in queue order. A set after a clear of the same bit therefore wins, as the rules require, and an OKAY that is older than a failed write is applied before it. The queue is written directly from the write side's strobes, so an update is in the queue in the cycle after its event.
+
+The write side takes a B, or discards a burst, only while BREADY is high. BREADY is registered from ``count_next <= 2``, where count_next is the occupancy at the start of the next cycle, so a resolution always finds two free entries. A drop cannot wait, but drops are at least 64 cycles apart, so the queue cannot overflow.
+
+================  ================================================================================
+Bound             Reason
+================  ================================================================================
+4 entries         With BREADY high, at most 2 entries plus one resolution and one drop in the
+                  cycle. With BREADY low, only a drop can enter, at least 64 cycles after the last
+================  ================================================================================
+
+a_map_queue_bound checks the bound, and a_resolve_room checks that no resolution arrives without room.
+
+Sequencer
+~~~~~~~~~
+
+=========  ==============================================================================
+State      Work
+=========  ==============================================================================
+Idle       With an update waiting and no lookup on the port, read the head's word
+Capture    Register the RAM output, or zero if the word was never written since reset
+Write      Write the word with the head's bit set or cleared, mark it written, pop the head
+=========  ==============================================================================
+
+Reset cannot clear a RAM, so 64 written flags are cleared instead, and a word whose flag is low reads as zero in both the sequencer and the lookup. The map is usable in the first cycle after reset.
+
+Lookup
+~~~~~~
+
+The read side issues a read only when the map is idle (queue empty and sequencer idle). With the issue in cycle t, the lookup is registered and reads the RAM in t+1, with priority over the sequencer, which has nothing in flight. In t+2 the RAM output is valid, and the selected bit, gated by the word's written flag, is registered. The answer is valid in t+3 and is written into the slot table at the end of that cycle.
+
+An update that arrives in the issue cycle is applied after the lookup, as with a register map, because the lookup reads the map as it was at the start of the issue cycle.
+
+The earliest request that can hit the slot is registered in t+3 (AR accepted in t+1, the first R beat in t+2). The read-out pipeline therefore takes the map bit from the slot table two stages after the request, in t+5 at the earliest, which leaves one cycle of margin. a_map_in_time checks this. The lookup never makes a bin late. The wait for an idle map can hold an issue back by a few cycles after a B response or a drop, which the 2,048-cycle look-ahead absorbs.
+
+Formal check
+~~~~~~~~~~~~
+
+``dv/formal/fail_map.sby`` checks ``jd_stream_fail_map`` alone, at 256 bursts (4 words), with a model of the macro that keeps only those 4 words in flops. The harness drives drops at least 4 cycles apart, resolutions only while its registered BREADY is high, and lookups only while the map is idle. These are the write side's and read side's rules, with the drop spacing far shorter than the 64 cycles of the product. The burst indices use bits 0 to 3 of each word, and one watched index, chosen freely and held, is compared with a reference bit that follows the rules of a map in flops. The harness checks that every lookup is answered exactly 3 cycles later with its own slot and, for the watched index, with the reference bit of the lookup cycle. The map's own assertions (queue bound, room, progress within 3 cycles, one port user per cycle) are checked with it.
+
+=====================  ======  =========  ===================================================
+Task                   Depth   Engine     Result
+=====================  ======  =========  ===================================================
+``map_unit``           20      abc bmc3   pass, about 5 min on a loaded shared machine
+``map_unit_prove``     none    abc pdr    undecided, stopped after 25 min at frame 16
+``reach_set``          20      abc bmc3   fails at step 10 as intended
+``reach_full``         20      abc bmc3   fails at step 5 as intended
+=====================  ======  =========  ===================================================
+
+``reach_set`` claims that the watched bit is never looked up while set, and ``reach_full`` that BREADY never drops, so each one shows that its case is reached within the depth. ``make formal`` runs ``map_unit`` and the two reach tasks. You run ``map_unit_prove`` by name, and it is not a result. The proof is bounded, so a fault that needs more than 20 cycles is not found. The time per step roughly doubles beyond step 15, so the depth is held at 20.
+
+When the drop was queued ahead of a resolution of the same cycle (a planted fault applied to a copy of the map), ``map_unit`` failed at step 14 with a wrong answer for the watched bit.
 
 Timing
 ------
 
-The deepest paths are expected in the issue decision (a 16-bit seq difference and a 13-bit compare, and two 6-bit pointer differences, feeding the AR register enable and the slot writes), the map read multiplexer (12 levels of 2-to-1 selection between two registers), and the supersede check (64 12-bit equality compares from the registered drop index). Each path has one narrow add at most.
+The deepest paths are expected in the issue decision (a 16-bit seq difference and a 13-bit compare, and two 6-bit pointer differences, feeding the AR register enable and the slot writes), the selection of the map bit from the map RAM output (6 levels of 2-to-1 selection into a register), and the supersede check (64 12-bit equality compares from the registered drop index). Each path has one narrow add at most.
 
 The unit alone was synthesized with ``make synth JD_DESIGN=jd_state_streamer`` and timed at the synthesis stage, before placement, with the port budgets of the block's constraints.
 
 ==========================  =======================================================
 Result                      Value
 ==========================  =======================================================
-Setup, slow corner          +693.3 ps worst slack, from ``ring_i`` into the read
-                            pointer (next entry's seq compare)
-Setup, fast corner          +1017.3 ps worst slack
+Setup, slow corner          +684.5 ps worst slack, from ``ring_i`` into the read
+                            pointer (next entry's seq compare), and +1086.3 ps
+                            from register to register
+Setup, fast corner          +1017.9 ps worst slack
 Hold, slow corner           +47.9 ps worst slack
 Hold, fast corner           -1.9 ps worst slack on 256 endpoints, the data pins of
                             the write buffer macro
-Cells                       59,969
-Area                        16,827 um^2
+Cells                       37,529
+Area                        14,154 um^2, of which 688 um^2 is the map's macro
 ==========================  =======================================================
 
-The fast-corner hold misses are on flop-to-macro paths that hold repair after placement is expected to fix. Layout (``make pnr``) has not been run on the unit, so that is not yet shown. The failed-write map (4,096 flops with their decoders and a 4,096-to-1 read multiplexer) is expected to be the largest share of the cells, but the netlist was flattened and the split was not measured.
+The fast-corner hold misses are on flop-to-macro paths that hold repair after placement is expected to fix. Layout (``make pnr``) has not been run on the unit, so that is not yet shown. The map in flops gave 59,969 cells and 16,827 um^2 in the same flow, so moving it into the macro removed about 22,400 cells.
 
 Assertions
 ----------
@@ -195,6 +255,13 @@ a_slots_aligned                         A pulse that is not reinitialized finds 
 a_use_order                             The use pointer never lags the requested burst of its pulse
 a_req_eop, a_wr_eop                     End of pulse only on the last bin of a burst
 a_req_entry                             The ring entry of a new pulse is valid
+a_map_queue_bound                       At most 4 updates in the map queue
+a_resolve_room                          A resolution reaches the map only with room granted
+a_resolve_one                           A resolution never both sets and clears
+a_lookup_idle                           A map lookup only when no update is waiting
+a_port_once                             A lookup and a sequencer write never meet on the map RAM
+a_map_in_time                           A hit takes its slot's map bit only after the lookup has answered
+a_map_one_lookup                        One lookup per slot at a time
 ======================================  ==================================================================
 
 Limitations
@@ -205,4 +272,4 @@ Limitations
 - The map has one bit per burst index and ignores the state base. A change of state base reinitializes the pulse, so the alias has no effect on the records.
 - The seq of each pulse must be one more than that of the pulse before it, across ENABLE cycles too, because the interlock compares seqs.
 - The write side relies on the bin stream rules. If a burst's records stopped part way, the next burst's completion would advance the complete pointer past it and its AW would carry stale buffer data. a_burst_whole flags that case, and the design does not recover from it.
-- The failed-write map is held in flops, which makes the unit large (see Timing). A map in a RAM macro would need a read-modify-write queue for its three update sources, and that has not been designed.
+- A read waits for an idle map. A long run of B responses on consecutive cycles keeps the map busy and holds reads back for three cycles per response.

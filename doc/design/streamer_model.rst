@@ -93,7 +93,7 @@ The models do not contain record data, addresses or the state base, so a change 
 Bounded proofs of the RTL
 -------------------------
 
-Two SymbiYosys harnesses in ``dv/formal`` drive ``jd_state_streamer`` alone. ``make formal`` calls ``dv/formal/run.sh`` with an output folder and runs the tasks of the first harness. You run the tasks of the second harness by name, with ``bash dv/formal/run.sh FOLDER map reach_hit reach_map_stale``, because they do not finish on a shared machine (see the results below). The script runs two tasks at a time and fails when a task ends with any result other than the expected one, including an error, an undecided result or its time-out of 50 minutes. The properties are immediate assertions on auxiliary state in the harness, because the Yosys front end takes no implications or sequences.
+Two SymbiYosys harnesses in ``dv/formal`` drive ``jd_state_streamer`` alone, and a third drives the failed-write map alone (see the failed-write map in the state streamer design). ``make formal`` calls ``dv/formal/run.sh`` with an output folder and runs the tasks of the first and third harnesses. You run the tasks of the second harness by name, with ``bash dv/formal/run.sh FOLDER map reach_hit reach_map_stale``, because they do not finish on a shared machine (see the results below). The script runs two tasks at a time and fails when a task ends with any result other than the expected one, including an error, an undecided result or its time-out of 50 minutes. The properties are immediate assertions on auxiliary state in the harness, because the Yosys front end takes no implications or sequences.
 
 The first harness (``streamer.sby``) sends one full-length pulse that is not reinitialized, one request every two cycles and the gauge record 40 cycles later. Its memory side is free except that it must follow AXI4 (R and B only for open transactions, held until accepted). It checks these properties:
 
@@ -103,7 +103,7 @@ The first harness (``streamer.sby``) sends one full-length pulse that is not rei
 - Writes ascend in burst order and each is issued only after its last record.
 - ``rec_rsp_o`` is valid exactly 8 cycles after each request.
 
-The second harness (``streamer_map.sby``) is cut down so that a pulse ends and the next one reads within a short depth. It sends four pulses of one burst (32 bins), each with its own state base, pulse 0 reinitialized and pulses 1 to 3 not. A free input chooses when each pulse starts after the previous one ended. The gauge record follows its request by 10 cycles, which the specification allows because it only bounds the delay at 64. The subordinate accepts every AR, AW and W at once. RVALID, BVALID, both responses (OKAY, EXOKAY, SLVERR, DECERR) and the tags of the records read are free, and the other record bits are zero. Because the pulses start one after another, the solver can place a request before, on or after the cycle of its R beat. It checks these properties:
+The second harness (``streamer_map.sby``) is cut down so that a pulse ends and the next one reads within a short depth. It sends four pulses of one burst (32 bins), each with its own state base, pulse 0 reinitialized and pulses 1 to 3 not. A free input chooses when each pulse starts after the previous one ended. The gauge record follows its request by 10 cycles, which the specification allows because it only bounds the delay at 64. The map macro is replaced by a model that keeps its first four words in flops and asserts that no other word is addressed, which is enough for burst 0. The subordinate accepts every AR, AW and W at once. RVALID, BVALID, both responses (OKAY, EXOKAY, SLVERR, DECERR) and the tags of the records read are free, and the other record bits are zero. Because the pulses start one after another, the solver can place a request before, on or after the cycle of its R beat. It checks these properties:
 
 - No read is issued for the reinitialized pulse, and reads ascend pulse by pulse.
 - A read for pulse n is raised only after the B of every write of pulses 0 to n-1 was accepted in an earlier cycle (read-after-write interlock).
@@ -124,7 +124,7 @@ Task                   Depth   Engine    Result                                 
 ``reach_map_stale``    112     bitwuzla  not run
 =====================  ======  ========  ======================================  ==============
 
-The first three rows are from ``make formal``. The last three are from ``dv/formal/run.sh`` with the tasks named. The ``reach`` tasks hold a deliberately false assertion each, so they would show that the depth reaches the case. ``reach_hit`` claims that no response is HIT, which can first fail when pulse 1 reads its burst after the B of pulse 0 and hits. ``reach_map_stale`` claims that no response is STALE with a matching tag, which can fail when pulse 0's write ends with an error response and pulse 1's bins are STALE through the map bit alone.
+The first three rows are from ``make formal`` on the design with the failed-write map in flops. On the current design, with the map in a RAM, ``bounds`` was run once on a heavily loaded shared machine and reached the script's 50-minute limit while checking step 87, with no assertion failed in steps 0 to 86, so it is undecided there. The last three are from ``dv/formal/run.sh`` with the tasks named. The ``reach`` tasks hold a deliberately false assertion each, so they would show that the depth reaches the case. ``reach_hit`` claims that no response is HIT, which can first fail when pulse 1 reads its burst after the B of pulse 0 and hits. ``reach_map_stale`` claims that no response is STALE with a matching tag, which can fail when pulse 0's write ends with an error response and pulse 1's bins are STALE through the map bit alone.
 
 The second harness is therefore not a result yet. In ``reach_hit`` the solver was killed by the operating system for lack of memory at about 8.8 GB, and ``map`` was stopped at the same size to protect other jobs on the machine. No assertion failed in steps 0 to 82 of ``map``. By the estimate of the harness timing the first read of pulse 1 can be raised at about step 96 and its first response appears at about step 105, so within step 82 only the interlock's waiting side was checked (no read raised before the B), and neither a HIT nor the map bit was reached.
 

@@ -75,6 +75,8 @@ Read-ahead crosses pulse boundaries. The reads for pulse n+1 use the window leng
 
 A reinitialized pulse flushes the read-ahead. At its bin 0 request, every read issued for earlier pulses that has not been consumed is abandoned and its data is discarded when it arrives. No read is issued for the reinitialized pulse, and the read-ahead moves on to the pulse after it.
 
+The capture can refuse a launch whose window would overlap the previous one (see the sample path section). The read-ahead has then already read for the refused pulse, whose bin 0 is never requested. At the bin 0 request of the next pulse these reads are found to belong to another pulse, so they are abandoned as for a reinitialized pulse, and every bin of that next pulse is SKIPPED. The reads for the pulse after it are issued as usual, so that pulse is served normally.
+
 ``rready`` is high out of reset. It is dropped for one cycle at a time, only when the record read-out needs the prefetch RAM that the beat would be written to. It is never low in two consecutive cycles.
 
 Writes
@@ -84,7 +86,7 @@ The gauge filter sends one new record per bin on ``rec_wr_i``, at most 64 cycles
 
 At the burst's first record the attempt is dropped when ``enable_i`` is low or when 16 bursts already hold buffer space. A dropped burst is never written, and none of its records is kept.
 
-An accepted burst is issued on AW after its last record has been collected. AWs are issued in the order of the attempts. The W beats of each burst follow in the same order, 16 beats with WLAST on the sixteenth. WVALID for a burst can rise from the cycle after its AWVALID rises, and it never waits for AWREADY, so a subordinate that takes W data before the address cannot deadlock the port. At most 32 writes are outstanding, counted from the AW handshake to the B handshake. ``bready`` is high out of reset.
+An accepted burst is issued on AW after its last record has been collected. AWs are issued in the order of the attempts. The W beats of each burst follow in the same order, 16 beats with WLAST on the sixteenth. WVALID for a burst can rise from the cycle after its AWVALID rises, and it never waits for AWREADY, so a subordinate that takes W data before the address cannot deadlock the port. At most 32 writes are outstanding, counted from the AW handshake to the B handshake. ``bready`` is high out of reset and is lowered while the failed-write map has more than two updates waiting, which happens only when B responses, discards and drops come within a few cycles of each other, and lasts a few cycles.
 
 Failed-write map
 ----------------
@@ -102,7 +104,9 @@ B response OKAY or EXOKAY, a later attempt of the same   Left set
 burst was dropped or discarded
 =======================================================  ===========================================
 
-A later attempt is one made after the write whose B arrives. When a drop and the OKAY of an older write of the same burst happen in the same cycle, the bit is set. The bit is sampled for the STALE rule when the burst's next read is issued, and the interlock guarantees that the previous pulse's attempt is resolved by then.
+A later attempt is one made after the write whose B arrives. When a drop and the OKAY of an older write of the same burst happen in the same cycle, the bit is set. The bit is sampled for the STALE rule when the burst's next read is issued, and the interlock guarantees that the previous pulse's attempt is resolved by then. The sample includes every event up to two cycles before ARVALID rises.
+
+The map is held in a RAM and each event is applied by a read-modify-write of a few cycles. A read is issued only when no map update is waiting, so an AR can follow a B response or a drop a few cycles later than it otherwise would. The map bit reaches the read-out before any record of the burst can, so the lookup never makes a bin LATE.
 
 Event strobes
 -------------
@@ -124,9 +128,9 @@ berr      Once per B response of SLVERR or DECERR, the cycle after its handshake
 Drain and idle
 --------------
 
-When ``enable_i`` goes low the streamer issues no new AR or AW from that cycle on: a new ARVALID or AWVALID rises only in the cycle after a cycle in which ``enable_i`` was high. An AR or AW whose VALID is already high stays valid until it is accepted. Every R and B is collected and the W data of every issued AW is sent. Requests of the pulse in progress keep their fixed latency, and records that have not arrived, including those of bursts that were never read, are LATE. Bursts that are in the write buffer and have not been issued are discarded, at most one per cycle and only once every older write has its B response, and every burst whose first record arrives while ``enable_i`` is low is dropped.
+When ``enable_i`` goes low the streamer issues no new AR or AW from that cycle on: a new ARVALID or AWVALID rises only in the cycle after a cycle in which ``enable_i`` was high. An AR or AW whose VALID is already high stays valid until it is accepted. Every R and B is collected and the W data of every issued AW is sent. Requests of the pulse in progress keep their fixed latency, and records that have not arrived, including those of bursts that were never read, are LATE. Bursts that are in the write buffer and have not been issued are discarded, at most one per cycle, only while ``bready`` is high and only once every older write has its B response, and every burst whose first record arrives while ``enable_i`` is low is dropped.
 
-``idle_o`` is high when ``enable_i`` is low, no AR or AW is valid or outstanding, no W beat is owed, the write buffer is empty and no response is in flight. When ``enable_i`` rises again the streamer waits for the next bin 0 request before it reads, and that pulse must be a reinitialized pulse.
+``idle_o`` is high when ``enable_i`` is low, no AR or AW is valid or outstanding, no W beat is owed, the write buffer is empty, no failed-write map update is waiting and no response is in flight. When ``enable_i`` rises again the streamer waits for the next bin 0 request before it reads, and that pulse must be a reinitialized pulse.
 
 Reset
 -----

@@ -21,10 +21,15 @@ declare -A file_of=(
   [map]=streamer_map.sby
   [reach_hit]=streamer_map.sby
   [reach_map_stale]=streamer_map.sby
+  [map_unit]=fail_map.sby
+  [map_unit_prove]=fail_map.sby
+  [reach_set]=fail_map.sby
+  [reach_full]=fail_map.sby
 )
 # Leave the short-pulse tasks out unless named, because their solver needs more memory than a
-# shared machine has before it reaches the first read of pulse 1
-order=(bounds sanity_reads sanity_writes)
+# shared machine has before it reaches the first read of pulse 1. Leave the unbounded map proof
+# out too, because it has not been seen to finish.
+order=(bounds sanity_reads sanity_writes map_unit reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else

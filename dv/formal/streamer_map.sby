@@ -21,7 +21,7 @@ prep -top jd_stream_formal_map
 
 [files]
 ../../rtl/sim/fakeram7_256x256.sv
-../../rtl/sim/fakeram_256x64.sv
+fakeram_256x64.sv
 ../../rtl/jd_pkg.sv
 ../../rtl/jd_ram_sp.sv
 ../../rtl/jd_stream_fail_map.sv

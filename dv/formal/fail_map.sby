@@ -1,0 +1,36 @@
+[tasks]
+map_unit
+map_unit_prove
+reach_set
+reach_full
+
+[options]
+map_unit: mode bmc
+map_unit: depth 20
+map_unit_prove: mode prove
+reach_set: mode bmc
+reach_set: depth 20
+reach_set: expect fail
+reach_full: mode bmc
+reach_full: depth 20
+reach_full: expect fail
+multiclock off
+
+[engines]
+map_unit: abc bmc3
+map_unit_prove: abc pdr
+reach_set: abc bmc3
+reach_full: abc bmc3
+
+[script]
+map_unit: read_slang --top jd_fail_map_formal fakeram_256x64.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
+map_unit_prove: read_slang --top jd_fail_map_formal fakeram_256x64.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
+reach_set: read_slang -D REACH_SET --top jd_fail_map_formal fakeram_256x64.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
+reach_full: read_slang -D REACH_FULL --top jd_fail_map_formal fakeram_256x64.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
+prep -top jd_fail_map_formal
+
+[files]
+fakeram_256x64.sv
+../../rtl/jd_ram_sp.sv
+../../rtl/jd_stream_fail_map.sv
+jd_fail_map_formal.sv
