@@ -26,11 +26,10 @@ module jd_dc_hb1
   localparam int unsigned Taps = 2 * Hb1Pairs;
   localparam int unsigned CentreDelay = Hb1Pairs - 1;
   localparam int unsigned PreWidth = MixWidth + 1;
-  localparam int unsigned ProductWidth = PreWidth + HbCoefWidth;
-  localparam int unsigned TreeInputs = Hb1Pairs + 1;
-  localparam int unsigned TreeLevels = $clog2(TreeInputs);
-  localparam int unsigned SumWidth = ProductWidth + TreeLevels;
-  localparam int unsigned Latency = CentreDelay + 1 + 2 + TreeLevels + 1;
+  localparam int unsigned SumWidth = PreWidth + HbCoefWidth + 3;
+  localparam logic signed [SumWidth-1:0] Round = SumWidth'(1) <<< (HbShift - 1);
+  localparam int unsigned OutStages = 4;
+  localparam int unsigned Latency = CentreDelay + 1 + 2 + OutStages;
 
   dc_tag_t tag_q[Latency];
 
@@ -54,12 +53,12 @@ module jd_dc_hb1
     mix_t odd[Taps];
     mix_t odd_q[1:Taps-1];
     mix_t even_q[CentreDelay];
-    logic signed [PreWidth-1:0] pre_q[Hb1Pairs];
-    mix_t centre_q[3];
-    logic signed [TreeInputs-1:0][ProductWidth-1:0] terms;
+    logic signed [Hb1Pairs-1:0][PreWidth-1:0] pre_q;
+    mix_t centre_q[2];
+    logic signed [SumWidth-1:0] centre;
     logic signed [SumWidth-1:0] sum;
     logic signed [SumWidth-1:0] rounded;
-    hb_t out_q;
+    hb_t out_q[OutStages];
 
     // Keep the odd samples, newest first, and the even ones up to the centre
     mix_cplx_t [AdcLanes-1:0] mix;
@@ -87,52 +86,47 @@ module jd_dc_hb1
       end
       centre_q[0] <= even_q[CentreDelay-1];
       centre_q[1] <= centre_q[0];
-      centre_q[2] <= centre_q[1];
     end
 
-    // Weight each pair
-    for (genvar pair = 0; pair < Hb1Pairs; pair++) begin : g_pair
-      jd_dc_mul #(
-          .AWidth(PreWidth),
-          .BWidth(HbCoefWidth)
-      ) u_mul (
-          .clk_i(clk_i),
-          .a_i  (pre_q[pair]),
-          .b_i  (Hb1Coef[pair]),
-          .p_o  (terms[pair])
-      );
-    end
+    // Weight the pairs in signed digits and the centre tap by one half
+    assign centre = SumWidth'(centre_q[1]) <<< (HbShift - 1);
 
-    // Weight the centre tap by one half
-    assign terms[Hb1Pairs] = ProductWidth'(centre_q[2]) <<< (HbShift - 1);
-
-    jd_dc_tree #(
-        .Inputs (TreeInputs),
-        .InWidth(ProductWidth)
-    ) u_tree (
-        .clk_i(clk_i),
-        .in_i (terms),
-        .sum_o(sum)
+    jd_dc_csd #(
+        .Inputs   (Hb1Pairs),
+        .InWidth  (PreWidth),
+        .CoefWidth(HbCoefWidth),
+        .Coef     (Hb1Coef),
+        .OutWidth (SumWidth),
+        .Offset   (Round)
+    ) u_sum (
+        .clk_i  (clk_i),
+        .in_i   (pre_q),
+        .extra_i(centre),
+        .sum_o  (sum)
     );
 
     // Round half up, the gain bound keeps the result in range
-    assign rounded = (sum + (SumWidth'(1) <<< (HbShift - 1))) >>> HbShift;
+    assign rounded = sum >>> HbShift;
 
+    // Delay the result, because the specification fixes the latency of the filter
     always_ff @(posedge clk_i) begin
-      out_q <= rounded[HbWidth-1:0];
+      out_q[0] <= rounded[HbWidth-1:0];
+      for (int stage = 1; stage < OutStages; stage++) begin
+        out_q[stage] <= out_q[stage-1];
+      end
     end
 
     // Assertions
     `JD_DC_HB1_ASSERT(in_range_a, settled_q |-> rounded == SumWidth'($signed(rounded[HbWidth-1:0])))
 
     if (part == 0) begin : g_xi
-      assign x_o.i = out_q;
+      assign x_o.i = out_q[OutStages-1];
     end else if (part == 1) begin : g_xq
-      assign x_o.q = out_q;
+      assign x_o.q = out_q[OutStages-1];
     end else if (part == 2) begin : g_yi
-      assign y_o.i = out_q;
+      assign y_o.i = out_q[OutStages-1];
     end else begin : g_yq
-      assign y_o.q = out_q;
+      assign y_o.q = out_q[OutStages-1];
     end
   end
 

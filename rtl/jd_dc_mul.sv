@@ -11,22 +11,75 @@ module jd_dc_mul #(
     output logic signed [PWidth-1:0] p_o
 );
 
-  localparam int unsigned LowBits = 8;
-  localparam int unsigned HighBits = BWidth - LowBits;
+  // One row per bit of b and a correction row that completes the negated top row
+  localparam int unsigned Rows = BWidth + 1;
 
-  logic signed [AWidth+LowBits:0] low_q;
-  logic signed [AWidth+HighBits-1:0] high_q;
-  logic signed [PWidth-1:0] product_q;
+  function automatic int unsigned rows_after(input int unsigned level);
+    int unsigned count;
+    count = Rows;
+    for (int step = 0; step < level; step++) begin
+      count = count - count / 3;
+    end
+    return count;
+  endfunction
 
-  // Split b into a signed high part and an unsigned low byte
-  always_ff @(posedge clk_i) begin
-    low_q  <= a_i * $signed({1'b0, b_i[LowBits-1:0]});
-    high_q <= a_i * $signed(b_i[BWidth-1:LowBits]);
+  function automatic int unsigned level_count();
+    int unsigned count;
+    int unsigned level;
+    count = Rows;
+    level = 0;
+    while (count > 2) begin
+      count = count - count / 3;
+      level++;
+    end
+    return level;
+  endfunction
+
+  localparam int unsigned Levels = level_count();
+
+  logic [PWidth-1:0] row[Levels+1][Rows];
+  logic [PWidth-1:0] sum_q;
+  logic [PWidth-1:0] carry_q;
+  logic [PWidth-1:0] product_q;
+  logic [PWidth-1:0] operand;
+
+  assign operand = PWidth'(a_i);
+
+  // Form the partial products, the row of the sign bit of b counts negative
+  always_comb begin
+    for (int level = 0; level <= Levels; level++) begin
+      for (int k = 0; k < Rows; k++) begin
+        row[level][k] = '0;
+      end
+    end
+    for (int k = 0; k < BWidth - 1; k++) begin
+      row[0][k] = b_i[k] ? operand << k : '0;
+    end
+    row[0][BWidth-1] = b_i[BWidth-1] ? ~(operand << (BWidth - 1)) : '0;
+    row[0][BWidth]   = PWidth'(b_i[BWidth-1]);
+
+    // Reduce three rows to two at each level
+    for (int level = 0; level < Levels; level++) begin
+      for (int group = 0; group < rows_after(level) / 3; group++) begin
+        row[level+1][2*group] = row[level][3*group] ^ row[level][3*group+1] ^ row[level][3*group+2];
+        row[level+1][2*group+1] = ((row[level][3*group] & row[level][3*group+1])
+            | (row[level][3*group] & row[level][3*group+2])
+            | (row[level][3*group+1] & row[level][3*group+2])) << 1;
+      end
+      for (int k = 3 * (rows_after(level) / 3); k < rows_after(level); k++) begin
+        row[level+1][k-rows_after(level)/3] = row[level][k];
+      end
+    end
   end
 
-  // Combine the partial products
+  // Keep the product in carry-save form for one stage
   always_ff @(posedge clk_i) begin
-    product_q <= $signed({high_q, {LowBits{1'b0}}}) + PWidth'(low_q);
+    sum_q   <= row[Levels][0];
+    carry_q <= row[Levels][1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    product_q <= sum_q + carry_q;
   end
 
   assign p_o = product_q;

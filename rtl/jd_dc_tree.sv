@@ -11,32 +11,51 @@ module jd_dc_tree #(
     output logic signed [OutWidth-1:0]              sum_o
 );
 
-  localparam int unsigned Width = 1 << Levels;
+  // Add four nodes per stage and pass the root through the remaining stages. Synthesis maps
+  // each four-input sum to carry-save adders and one carry-propagate add, which keeps the
+  // latency of a binary tree with about a third of its carry-propagate adds.
+  localparam int unsigned Radix = 4;
 
-  logic signed [OutWidth-1:0] leaf[Width];
-  logic signed [OutWidth-1:0] node_q[1:Width-1];
+  function automatic int unsigned nodes_after(input int unsigned stage);
+    int unsigned count;
+    count = Inputs;
+    for (int level = 0; level <= stage; level++) begin
+      count = (count + Radix - 1) / Radix;
+    end
+    return count;
+  endfunction
 
-  // Sign-extend the inputs and pad with zeros
-  always_comb begin
-    for (int j = 0; j < Width; j++) begin
-      leaf[j] = '0;
-    end
-    for (int j = 0; j < Inputs; j++) begin
-      leaf[j] = OutWidth'($signed(in_i[j]));
-    end
+  logic signed [Inputs-1:0][OutWidth-1:0] leaf;
+  logic signed [OutWidth-1:0] node[Levels][Inputs];
+  logic signed [OutWidth-1:0] node_q[Levels][Inputs];
+
+  // Sign-extend the inputs
+  for (genvar j = 0; j < Inputs; j++) begin : g_leaf
+    assign leaf[j] = OutWidth'($signed(in_i[j]));
   end
 
-  // Add pairs, one register per level, node 1 is the root
-  always_ff @(posedge clk_i) begin
-    for (int j = 1; j < Width; j++) begin
-      if (2 * j >= Width) begin
-        node_q[j] <= leaf[2*j-Width] + leaf[2*j+1-Width];
-      end else begin
-        node_q[j] <= node_q[2*j] + node_q[2*j+1];
+  // Sum groups of inputs, then groups of nodes
+  always_comb begin
+    for (int stage = 0; stage < Levels; stage++) begin
+      for (int j = 0; j < Inputs; j++) begin
+        node[stage][j] = '0;
+      end
+    end
+    for (int j = 0; j < Inputs; j++) begin
+      node[0][j/Radix] = node[0][j/Radix] + leaf[j];
+    end
+    for (int stage = 1; stage < Levels; stage++) begin
+      for (int j = 0; j < nodes_after(stage - 1); j++) begin
+        node[stage][j/Radix] = node[stage][j/Radix] + node_q[stage-1][j];
       end
     end
   end
 
-  assign sum_o = node_q[1];
+  // Register every stage
+  always_ff @(posedge clk_i) begin
+    node_q <= node;
+  end
+
+  assign sum_o = node_q[Levels-1][0];
 
 endmodule

@@ -15,10 +15,11 @@ jd_cap_tp_check     Ramp and PRBS-15 checker of one channel (two instances)
 jd_downconverter    Chain of the four stages below and the output assertions
 jd_dc_mixer         NCO, quarter-wave tables, eight mixing multipliers, slot-phase counter
 jd_dc_hb1           First half-band, 15 taps, both channels
-jd_dc_hb2           Second half-band, 39 taps, both channels
+jd_dc_hb2           Second half-band, 39 taps, both channels folded over the two cycles of a slot
+jd_dc_csd           Constant-coefficient sum of a half-band in signed digits, two stages
 jd_dc_mf            Matched filter, tap banks, coefficient memory, output rounding
-jd_dc_mul           Signed multiplier split into two pipeline stages
-jd_dc_tree          Adder tree with a register after every level
+jd_dc_mul           Signed multiplier, carry-save partial products and one final add
+jd_dc_tree          Adder tree of four-input stages with a register after every stage
 jd_dc_sine_table    Generated quarter-wave table, 1,024 entries of 15 bits in four ROMs
 jd_dc_pkg           Widths, half-band coefficients and the internal sideband type
 ==================  ===========================================================================================
@@ -49,7 +50,11 @@ c+81   Matched-filter operands of bin b when c = c_0 + 2b (inputs up to c+32 are
 c+91   Downconverter output of that bin
 =====  ==============================================================================
 
-The downconverter has 128 multipliers: 8 in the mixer, 16 and 40 in the half-bands and 64 in the matched filter. The capture has four more for the gain. Every multiply is split over two stages, by ``jd_dc_mul`` in the downconverter and in the same way inside ``jd_cap_trim``. The first stage forms the partial products of the signed high byte and the unsigned low byte of the second operand, and the second stage adds them. The half-band multipliers have constant coefficients, so synthesis reduces them to shifts and adds. Every adder tree registers after each level, because the operands are 34 to 40 bits wide and two carry-propagate adds of that width do not fit in 1.875 ns at the slow corner.
+The downconverter has 72 general multipliers: 8 in the mixer and 64 in the matched filter. The capture has four more for the gain. Each multiply in ``jd_dc_mul`` is split over two stages. The first stage forms one partial product per bit of the second operand, the row of its sign bit negated as the inverted row plus a one, and reduces them with full adders to a sum and a carry word, which are registered. The second stage adds the two words. No stage holds more than one carry-propagate add, because the operands are 34 to 40 bits wide and two such adds in series do not fit in 1.875 ns at the slow corner.
+
+The half-bands have no multipliers. Their coefficients are constants, so ``jd_dc_csd`` recodes each one into nonadjacent signed digits at elaboration and adds or subtracts the pair sum shifted by each digit's position. The terms are summed in groups of eight in the first stage, and the groups, the centre tap and the rounding constant in the second. Synthesis maps each group to a carry-save sum with a single carry-propagate add. The first half-band has 21 digits per part and the second 48 (against 24 and 63 ones in the binary magnitudes of the coefficients). The sums are finished after these two stages, and four registers on the 18-bit result keep each filter's latency at its specified value.
+
+``jd_dc_tree`` adds four nodes per stage in the same way, so the 32 products of the matched filter are summed in three stages with 11 carry-propagate adds instead of 31, and the root then passes through registers for the remaining two stages of the five that a binary tree would take.
 
 Capture
 -------
@@ -87,7 +92,7 @@ Eight multipliers form I = s·cos and Q = s·(-sin) for two lanes and two channe
 Half-bands
 ~~~~~~~~~~
 
-Both decimators are polyphase. In the first, the lane-0 samples of each cycle meet only the centre tap of one half, which is a shift, and the lane-1 samples run through a seven-entry delay line whose symmetric pairs are added before they meet the four coefficients. So the first half-band needs four multipliers per part (I and Q of X and Y), 16 in all. The second takes one sample per cycle into a delay line of 38 registers (39 taps), adds ten symmetric pairs and weights them with ten multipliers per part. It computes every cycle, and only the result whose centre sample starts a slot is kept. Folding it over the two cycles of a slot would halve its 40 multipliers at the cost of operand multiplexers, and it is a candidate if area is short.
+Both decimators are polyphase. In the first, the lane-0 samples of each cycle meet only the centre tap of one half, which is a shift, and the lane-1 samples run through a seven-entry delay line whose symmetric pairs are added before they meet the four coefficients. So the first half-band weights four pair sums per part (I and Q of X and Y), 16 constant-coefficient products in all. The second takes one sample per cycle into a delay line of 39 taps and produces one output per slot, so it is folded over the two cycles of the slot. In the cycle in which the centre sample of X starts a slot, ten pair sums of the I part and ten of the Q part are formed from X. In the next cycle the same 20 adders take Y from a line that is one register longer, so Y sees the same samples one cycle later. The 20 constant-coefficient products of ``jd_dc_csd`` therefore serve all four parts, where the unfolded filter needed 40. The X result leaves the shared pipeline one cycle before the Y result and is held for that cycle, so both leave together with the slot's sideband, exactly when the unfolded filter delivered them.
 
 The coefficients were designed by least squares with iterative reweighting over the passband, rounded to 17-bit integers and then adjusted by a few LSB so that each set sums to exactly 2^17 and the DC gain is exactly 1. The responses below are the frequency responses of the integer coefficients, evaluated with NumPy on 200,001 points from 0 to half the input rate.
 
@@ -126,10 +131,11 @@ Carrier                     16       ±32767 from a 15-bit magnitude and a quadr
 Mixer product               32       Exact
 Mixer output                18       Round half up by 14 bits, \|m\| ≤ 65534, no saturation
 Half-band pair sum          19       Exact
-Half-band product           36       19 x 17 signed, exact
-First half-band sum         39       Five terms, exact
+First half-band group       39       Up to eight signed-digit terms of the pair sums, exact
+First half-band sum         39       Three groups, the centre term and 2^16 for rounding, exact
 First half-band output      18       Round half up by 17 bits, \|y1\| ≤ 83,918, no saturation
-Second half-band sum        40       Eleven terms, exact
+Second half-band group      40       Up to eight signed-digit terms of the pair sums, exact
+Second half-band sum        40       Six groups, the centre term and 2^16 for rounding, exact
 Second half-band output     18       Round half up by 17 bits, \|u\| ≤ 131,062, no saturation
 Matched-filter product      34       18 x 16 signed, exact
 Matched-filter sum          39       32 terms, 38 bits used
