@@ -52,6 +52,9 @@ module jd_adc_capture (
   align_t align_q;
   logic start;
   logic overlap;
+  logic take_launch;
+  logic refuse_launch;
+  logic overlap_q;
   align_t start_align;
   side_t side;
   side_t side_q;
@@ -124,9 +127,16 @@ module jd_adc_capture (
   );
 
   // Take in a launch and compute the window start. The count is in cycles of
-  // the sideband stage, which follows the port by three cycles.
+  // the sideband stage, which follows the port by three cycles. A launch that
+  // finds another still pending is refused, unless the pending one leaves in
+  // the same cycle.
   assign delay = DelayWidth'({ring_i[launch_q.ring_idx].cfg.win_offset, 2'b00})
       + DelayWidth'({1'b1, launch_q.ser_bin});
+
+  assign take_launch = launch_q.valid && ring_i[launch_q.ring_idx].cfg.win_length != '0
+      && (!pending_q || start);
+  assign refuse_launch = launch_q.valid && ring_i[launch_q.ring_idx].cfg.win_length != '0
+      && pending_q && !start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,7 +148,7 @@ module jd_adc_capture (
       pending_length_q <= '0;
     end else begin
       launch_q <= launch_i;
-      if (launch_q.valid && !pending_q && ring_i[launch_q.ring_idx].cfg.win_length != '0) begin
+      if (take_launch) begin
         pending_q <= 1'b1;
         wait_q <= delay[DelayWidth-1:SerBinWidth];
         phase_low_q <= delay[SerBinWidth-1:0];
@@ -152,7 +162,8 @@ module jd_adc_capture (
     end
   end
 
-  // Open the window at the slot that holds its start
+  // Open the window at the slot that holds its start, or drop it while the
+  // previous window is still open
   assign start = pending_q && first_q && (wait_q <= WaitWidth'(1));
   assign overlap = start && open_q;
   assign start_align = {wait_q[0], phase_low_q};
@@ -240,17 +251,19 @@ module jd_adc_capture (
       ovr_prev_q <= 1'b0;
       ovr_bin_q <= 1'b0;
       tp_error_q <= 1'b0;
+      overlap_q <= 1'b0;
       idle_q <= 1'b1;
     end else begin
       ovr_prev_q <= adc_o.ovr;
       ovr_bin_q <= side_out_q.win && !first_delay_q[1] && (adc_o.ovr || ovr_prev_q);
       tp_error_q <= tp_error_x || tp_error_y;
+      overlap_q <= overlap || refuse_launch;
       idle_q <= !(launch_i.valid || launch_q.valid || pending_q || open_q || side_q.win
                   || side_out_q.win);
     end
   end
 
-  assign cap_events_o = '{ovr_bin: ovr_bin_q, tp_err: tp_error_q, win_overlap: 1'b0};
+  assign cap_events_o = '{ovr_bin: ovr_bin_q, tp_err: tp_error_q, win_overlap: overlap_q};
   assign cap_status_o = '{
           tp_lock_x: tp_lock_x,
           tp_lock_y: tp_lock_y,
@@ -260,8 +273,7 @@ module jd_adc_capture (
   assign idle_o = idle_q;
 
   // Assertions
-  `JD_CAP_ASSERT(launch_while_pending_a, launch_q.valid |-> !pending_q)
-  `JD_CAP_ASSERT(window_overlap_a, !overlap)
+  `JD_CAP_ASSERT(one_sop_per_window_a, open_q && side.sop |-> sop_hold_q)
   `JD_CAP_ASSERT(start_on_time_a, pending_q && wait_q == '0 |-> first_q)
   `JD_CAP_ASSERT(sideband_in_window_a, (adc_o.side.sop || adc_o.side.eop) |-> adc_o.side.win)
   `JD_CAP_ASSERT(sop_two_cycles_a, $rose(adc_o.side.sop) |=> adc_o.side.sop ##1 !adc_o.side.sop)

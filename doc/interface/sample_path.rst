@@ -53,7 +53,16 @@ The window is built from bin slots of two cycles. Slot parity is fixed by reset:
 
 A launch event with serializer bin ``ser_bin`` in cycle c_L has its launch edge at position E = 8·c_L + ser_bin. The window of the pulse starts at position p = E + 4·``win_offset``, where ``win_offset`` and ``win_length`` are taken from the launch's ring entry when the launch arrives. The window opens at the slot that contains p. Call c_0 the first port cycle of that slot. The alignment phase is a = p - 8·c_0, from 0 to 15. Bin b of the pulse is the slot that starts at port cycle c_0 + 2b, for b from 0 to ``win_length`` - 1, and its output is the matched-filter output centred on position p + 16·b.
 
-A launch is ignored when the previous window has not opened yet, when the previous window is still open at c_0, or when its window length is 0. An assertion fires in the first two cases. A valid configuration never causes any of them, because the control rejects a window that does not fit in the period with one bin of margin, which holds for time base addends up to about 7 ppm above nominal at full window length. Windows may follow each other without a gap.
+Windows may follow each other without a gap, but they never overlap. The capture refuses a launch in two cases:
+
+* the launch event arrives while the window of an earlier launch has not opened yet, unless that window opens in the same cycle,
+* the previous window is still open at the launch's c_0.
+
+A refused launch opens no window, so no bin, record request, record write or trace exists for it, and its pulse index is missing from the trace stream. For every refused launch the capture asserts the ``win_overlap`` event for one cycle, at c_L + 2 in the first case and at c_0 + 4 in the second. The event increments CNT_WIN_OVERLAP and sets IRQ_STATUS.WIN_OVERLAP. A launch whose window length is 0 is ignored without an event, and APPLY never passes such a length.
+
+The control rejects a window that does not fit in the period with one bin of margin, so a launch is refused only when the time base addend is well above nominal (about 7 ppm at full window length) or when a commanded time step brings a launch close to the previous one. The pulse that follows a refused launch expects the refused pulse's records, which were never written, so none of its bins is HIT and all of them are reinitialized. The pulse after it is normal again.
+
+Note that the filters of bin b use the samples of port cycles c_0 + 2b - 53 to c_0 + 2b + 54, so the first and last bins of a window also hold samples from outside it.
 
 The window reaches the rest of the block as sideband bits that travel with the samples. The capture output of port cycle c leaves the capture 5 cycles later, at cycle c + 5, and carries:
 
@@ -184,6 +193,13 @@ Downconverter output of bin b (``dc_o``)          c_0 + 2b + 91
 ================================================  ====================
 
 The bin centred on position P = p + 16b therefore leaves the downconverter 91 cycles after the port cycle of its slot start, at cycle (P - a)/8 + 91. ``dc_o.hdr.valid`` is high for one cycle per in-window bin and never on two consecutive cycles. ``hdr.bin`` counts from 0 at ``sop``, ``eop`` marks the last bin, ``hdr.ring_idx`` is the pulse's ring index and ``ovr`` is the bin's overrange bit.
+
+Changing the NCO increment
+--------------------------
+
+A pulse whose NCO_INC differs from that of the pulse before it (the last pulse whose window opened, or the reset increment 0x3000_0000 after reset) gets its increment at c_L - 1 or later, and at the latest at c_0. Its first bins can therefore hold samples mixed with the old increment. This happens when the window starts fewer than 53 cycles after the load (a window offset below about 106 samples), and for any offset when the pulse has the same ring index as the pulse before it, which can happen only for the first pulse after reset or arming. Such a pulse is itself reinitialized, because its increment changed, but its samples are the reference of the next pulse.
+
+So that these samples never reach a result, the gauge filter writes zero samples (``prev_x`` and ``prev_y``) into the records of bins 0 to 26 of every pulse whose increment differs from the previous pulse's, whatever the window offset. In the next pulse these bins have z = 0, so the demodulator reports them faded. Their output is the invalid code, their phase holds, they count in the trailer's faded field and in CNT_FADE, and every bin paired with one of them is invalid too. From the pulse after that on they are normal. Bins 27 and later never reach back before c_0 and keep their samples.
 
 Reset
 -----

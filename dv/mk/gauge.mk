@@ -10,9 +10,6 @@ gauge_ARGS := +seed=21 +test=gauge +max_cycles=400000
 RUNS += gauge_dr2
 gauge_dr2_BUILD := gauge
 gauge_dr2_ARGS := +seed=22 +test=dr2 +max_cycles=400000
-# Known issue: outputs whose partner lies in bins 0 to 3 differ between the two armings, cause not located.
-# Each arming on its own passes the demodulator and gauge model checks, so the phases recorded for those bins differ.
-gauge_dr2_XFAIL := 1
 
 RUNS += strain_saturation
 strain_saturation_BUILD := gauge

@@ -217,8 +217,9 @@
     task start_run(jd_pulse_cfg cfg, string label);
       plan_entry_t entry;
 
-      // Release reset on a fixed phase of the 8-cycle carrier period
-      while (env.cycle % 8 != 0) @(posedge bus.clk);
+      // Release reset on a fixed phase of the 8-cycle carrier period. Test the cycle count at the falling edge,
+      // because at the rising edge the environment may not have counted that edge yet.
+      do @(negedge bus.clk); while (env.cycle % 8 != 0);
       reset_block(8);
       env.mem.wr_log.delete();
       writes_seen = 0;
@@ -230,7 +231,7 @@
       totals = '{default: 0};
       run_cfg = cfg;
       poke_base = cfg.state_base;
-      $display("[%0d] %s: reset released, cycle R = %0d", env.cycle, label, env.cycle_r);
+      $display("[%0d] %s: reset released", env.cycle, label);
 
       // Load coefficients, timing and the first set
       load_coefficients(0, cfg.gate_bins, 1400.0 * 16.0 / real'(cfg.gate_bins));

@@ -116,6 +116,11 @@
       int unsigned compared = 0, flagged = 0, late_bins = 0, fade_bins = 0;
       longint window_at[2];
       longint latency[2];
+      shortint ref_x[$];
+      shortint ref_y[$];
+      longint ref_start;
+      longint shift;
+      longint unsigned codes_compared = 0, codes_differ = 0;
 
       // Tones next to the late bursts, a dead region and no per-pulse randomness
       env.synth.laser_step_rad = 0.0;
@@ -128,8 +133,15 @@
       env.mem.b_lat_min = 20;
       env.mem.b_lat_max = 20;
 
-      // Reference run without the latency bursts
+      // Reference run without the latency bursts, with its converter codes logged
+      env.adc_log_x.delete();
+      env.adc_log_y.delete();
+      env.record_adc = 1;
       dr2_run("dr2 reference", pulses);
+      env.record_adc = 0;
+      ref_x = env.adc_log_x;
+      ref_y = env.adc_log_y;
+      ref_start = env.adc_log_start - 8 * env.cycle_r;
       ref_results = results;
       ref_samples = new[totals.pulses];
       foreach (ref_samples[n])
@@ -157,6 +169,9 @@
         w.latency = int'(latency[i]);
         env.mem.lat_windows.push_back(w);
       end
+      env.adc_log_x.delete();
+      env.adc_log_y.delete();
+      env.record_adc = 1;
       fork
         dr2_run("dr2 with bursts", pulses);
         begin
@@ -167,6 +182,20 @@
           end
         end
       join
+      env.record_adc = 0;
+
+      // Both armings see the same converter codes relative to their reset release
+      shift = (env.adc_log_start - 8 * env.cycle_r - ref_start) / 4;
+      foreach (ref_x[i]) begin
+        longint j = longint'(i) - shift;
+        if (j < 0 || j >= longint'(env.adc_log_x.size())) continue;
+        codes_compared++;
+        if (ref_x[i] != env.adc_log_x[j] || ref_y[i] != env.adc_log_y[j]) codes_differ++;
+      end
+      $display("dr2: %0d converter codes compared between the armings, %0d differ, release cycles %0d and %0d",
+               codes_compared, codes_differ, ref_r, env.cycle_r);
+      check(codes_compared >= 64'(pulses) * 5333 * AdcLanes, "too few converter codes logged in both armings");
+      check(codes_differ == 0, "the armings saw different converter codes");
 
       // Every unflagged output equals the reference
       check(totals.pulses == ref_results.size(), $sformatf("%0d pulses against %0d in the reference", totals.pulses,
@@ -189,6 +218,7 @@
               check(0, $sformatf("pulse %0d bin %0d: %0d with the bursts, %0d without", n, b, got, ref_samples[n][b]));
           end
         end
+        if (errors > 4) check(0, $sformatf("pulse %0d: %0d outputs differ from the reference in all", n, errors));
       end
       $display("dr2: %0d late bins, %0d faded bins, %0d outputs flagged only with the bursts, %0d unflagged outputs equal to the reference",
                late_bins, fade_bins, flagged, compared);
