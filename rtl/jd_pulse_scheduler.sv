@@ -100,6 +100,7 @@ module jd_pulse_scheduler (
   logic step1_carry_q;
   logic [31:0] step1_frac_q;
   logic signed [32:0] step2_ns_q;
+  logic signed [33:0] step2_left_q;
   logic step2_sec_ok_q;
   logic [31:0] step2_frac_q;
   logic alt_pending_q;
@@ -107,7 +108,6 @@ module jd_pulse_scheduler (
   span_t alt_q;
   logic alt_taken;
   logic step_reject;
-  logic step_clash;
   logic step_disarm;
 
   // Countdown
@@ -164,6 +164,7 @@ module jd_pulse_scheduler (
   logic [ResidualWidth-1:0] desc_residual2_q;
   logic [NsWidth:0] desc_ns_q;
   logic [NsWidth:0] desc_ns_over;
+  logic [2:0] lead_excess;
 
   logic unused;
 
@@ -328,6 +329,7 @@ module jd_pulse_scheduler (
       step1_carry_q <= 1'b0;
       step1_frac_q <= '0;
       step2_ns_q <= '0;
+      step2_left_q <= '0;
       step2_sec_ok_q <= 1'b0;
       step2_frac_q <= '0;
     end else begin
@@ -339,13 +341,17 @@ module jd_pulse_scheduler (
       step2_valid_q <= step1_valid_q && armed_q && !sched_cmd_i.disarm;
       step2_sec_ok_q <= step1_sec_ok_q;
       step2_ns_q <= step1_ns_q + $signed({29'd0, addend3_q.ns}) + $signed({32'd0, step1_carry_q});
+      step2_left_q <= 34'(count_ns) - 34'(step1_ns_q);
       step2_frac_q <= step1_frac_q;
     end
   end
 
-  assign step_reject = !step2_sec_ok_q || step2_ns_q >= StepLimit || step2_ns_q <= -StepLimit;
-  assign step_clash  = alt_pending_q || step1_valid_q;
-  assign step_disarm = step2_valid_q && (step_reject || step_clash) && !sched_cmd_i.disarm;
+  // Refuse a step that would take the countdown out of its range
+  // The count is sampled two or three cycles before the step is applied, so the applied value stays
+  // within a few periods of the checked one, far inside the signed 32-bit count.
+  assign step_reject = !step2_sec_ok_q || step2_ns_q >= StepLimit || step2_ns_q <= -StepLimit
+                       || step2_left_q >= 34'(StepLimit) || step2_left_q <= -34'(StepLimit);
+  assign step_disarm = step2_valid_q && step_reject && !sched_cmd_i.disarm;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,7 +361,7 @@ module jd_pulse_scheduler (
     end else begin
       if (!armed_q || sched_cmd_i.disarm || step_disarm) begin
         alt_pending_q <= 1'b0;
-      end else if (step2_valid_q && !step_reject && !step_clash) begin
+      end else if (step2_valid_q && !step_reject) begin
         alt_pending_q <= 1'b1;
         alt_fresh_q <= 1'b1;
         alt_q.ns <= $signed(~step2_ns_q[31:0]) + $signed({31'd0, step2_frac_q == '0});
@@ -363,7 +369,7 @@ module jd_pulse_scheduler (
       end else if (alt_taken) begin
         alt_pending_q <= 1'b0;
       end
-      if (!(step2_valid_q && !step_reject && !step_clash)) begin
+      if (!(step2_valid_q && !step_reject)) begin
         alt_fresh_q <= 1'b0;
       end
     end
@@ -409,7 +415,7 @@ module jd_pulse_scheduler (
   // increment fails slow-corner timing. Its value is used only at a launch, and it is held at 0
   // while disarmed, so the result is the same.
   assign overdue = count_ns[31] && !(count_carry && (&count_ns));
-  assign index_step = armed_q && (hit || overdue);
+  assign index_step = armed_q && (hit || (overdue && !alt_pending_q));
 
   // Track the armed state, the grid index and the spacing
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -567,7 +573,7 @@ module jd_pulse_scheduler (
 
       ser_offset_q <= lead - multiples[LaunchOutLatencyBins];
       desc_offset_q <= ser_offset_q + multiples[stage1_bin_q];
-      desc_rest_q <= mult_t'({stage1_whole_q, stage1_frac_q, 3'b000}) - multiples[stage1_bin_q];
+      desc_rest_q <= mult_t'({stage1_whole_q, stage1_frac_q, lead_excess}) - multiples[stage1_bin_q];
 
       desc_carry_q <= ({1'b0, time_i.frac} + {1'b0, desc_offset_q[34:3]}) >= 33'h1_0000_0000;
       desc_whole_q <= desc_offset_q[MultWidth-1:35];
@@ -579,6 +585,9 @@ module jd_pulse_scheduler (
   end
 
   assign desc_ns_over = desc_ns_q - (NsWidth + 1)'(NsPerSecond);
+
+  // Give back what rounding the lead up took from the count, in eighths of 2^-32 ns
+  assign lead_excess  = ~lead[2:0] + 3'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -614,6 +623,8 @@ module jd_pulse_scheduler (
   `JD_SCHED_ASSERT(a_index_step, armed_q |-> index_step == (hit || skip))
   `JD_SCHED_ASSERT(a_after_launch, $past(launch) |-> !count_ns[31])
   `JD_SCHED_ASSERT(a_alt_armed, alt_pending_q |-> armed_q)
+  `JD_SCHED_ASSERT(a_step_applied_first, step2_valid_q |-> !alt_pending_q && !step1_valid_q)
+  `JD_SCHED_ASSERT(a_alt_prompt, alt_pending_q && !alt_fresh_q && !hit |-> alt_taken)
   `JD_SCHED_ASSERT(a_arm_once, arm_done |-> !armed_q)
 
   `undef JD_SCHED_ASSERT

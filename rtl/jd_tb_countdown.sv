@@ -80,7 +80,8 @@ module jd_tb_countdown (
 
   // Choose this cycle's operand
   // A step operand that has just arrived waits one cycle when the old count predicts a launch,
-  // because that launch leaves before the stepped time does.
+  // because that launch leaves before the stepped time does. It goes ahead of the period added for
+  // a passed grid point, so that the step decides which grid points have passed.
   always_comb begin
     op = tick_i;
     alt_taken_o = 1'b0;
@@ -89,12 +90,12 @@ module jd_tb_countdown (
       op = tick_i;
     end else if (hit_q) begin
       op = event_i;
-    end else if (negative) begin
-      op = event_i;
-      skip_o = 1'b1;
     end else if (alt_valid_i && !(alt_fresh_i && next_place.in_range)) begin
       op = alt_i;
       alt_taken_o = 1'b1;
+    end else if (negative) begin
+      op = event_i;
+      skip_o = 1'b1;
     end
   end
 

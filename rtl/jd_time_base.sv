@@ -38,9 +38,12 @@ module jd_time_base (
   addend_t addend_snap_q;
 
   tai_t time_q;
+  logic [SecWidth-1:0] sec_plus_q;
   logic carry_q;
   logic top_q;
 
+  step_t servo_held_q;
+  step_t servo_request;
   logic step_request;
   logic resync_request;
   logic addend_settled;
@@ -109,9 +112,23 @@ module jd_time_base (
     end
   end
 
+  // Hold a servo request that cannot start at once
+  // A software request wins a free cycle because the control holds it until it is taken, while
+  // the servo sends its request for one cycle only.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      servo_held_q <= '0;
+    end else if (!busy && !sw_step_i.valid) begin
+      servo_held_q <= '0;
+    end else if (!servo_held_q.valid && servo_step_i.valid) begin
+      servo_held_q <= servo_step_i;
+    end
+  end
+
   // Pick a step request or a resynchronization
-  assign step_request = sw_step_i.valid || servo_step_i.valid;
-  assign request = sw_step_i.valid ? sw_step_i : servo_step_i;
+  assign servo_request = servo_held_q.valid ? servo_held_q : servo_step_i;
+  assign step_request = sw_step_i.valid || servo_request.valid;
+  assign request = sw_step_i.valid ? sw_step_i : servo_request;
   assign resync_request = (tb_regs_i.ref_interval != interval_q)
                           || (tb_regs_i.ser_latency != ser_latency_q)
                           || (addend3_q != addend_snap_q);
@@ -184,7 +201,7 @@ module jd_time_base (
     time_d.frac = time_q.frac + addend3_q.frac;
     if (wrap) begin
       time_d.ns = NsWidth'(low_sum[5:0]);
-      time_d.sec = time_q.sec + 1'b1;
+      time_d.sec = sec_plus_q;
       top_d = 1'b0;
     end else begin
       time_d.ns = time_q.ns + NsWidth'(step_ns);
@@ -207,6 +224,19 @@ module jd_time_base (
       time_q  <= time_d;
       carry_q <= carry_d;
       top_q   <= top_d;
+    end
+  end
+
+  // Keep the next second ready
+  // Synthesis otherwise folds the rollover select into the carry-in of the 48-bit increment,
+  // which puts the whole carry chain behind the rollover decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_plus_q <= SecWidth'(1);
+    end else if (time_load) begin
+      sec_plus_q <= time_value.sec + 1'b1;
+    end else if (wrap) begin
+      sec_plus_q <= sec_plus_q + 1'b1;
     end
   end
 
@@ -353,12 +383,14 @@ module jd_time_base (
   `JD_TB_ASSERT(
       a_time_forward,
       time_load || time_d.sec != time_q.sec || {time_d.ns, time_d.frac} >= {time_q.ns, time_q.frac})
+  `JD_TB_ASSERT(a_sec_plus, sec_plus_q == time_q.sec + 1'b1)
   `JD_TB_ASSERT(a_sec_step,
                 time_load || time_d.sec == time_q.sec || time_d.sec == time_q.sec + 1'b1)
   `JD_TB_ASSERT(a_top_flag, top_q == (time_q.ns[NsWidth-1:6] == (NsWidth - 6)'(TopBlock)))
   `JD_TB_ASSERT(a_carry_flag,
                 carry_q == (({1'b0, time_q.frac} + {1'b0, addend3_q.frac}) >= 33'h1_0000_0000))
   `JD_TB_ASSERT(a_step_notice, step_o.valid |-> busy)
+  `JD_TB_ASSERT(a_servo_held_started, servo_held_q.valid ##1 !servo_held_q.valid |-> busy)
   `JD_TB_ASSERT(a_pps_edge_rises, pps_start && x_bin == '0 |=> !pps_out_ser_o[SerBins-1])
   // The phase port lags the interval register by one cycle, so it is checked against the last one
   `JD_TB_ASSERT(a_phase_range, !$past(phase_on_q) || ref_phase_ns_o < $past(phase_interval_q))

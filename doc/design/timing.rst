@@ -8,7 +8,7 @@ Time counter
 
 The counter holds seconds, nanoseconds and the fraction as separate registers. The fraction adds the addend every cycle. Its carry into the nanoseconds is not taken from that add but from a register, ``carry_q``, which holds the carry of the current cycle's fraction add and is itself computed one cycle ahead from ``frac_q + A(c) + A(c+1)`` in a 34-bit add. The addend reaches the counter through three registers so that both A(c) and A(c+1) are known, and the look-ahead stays exact across a change of ADDEND. The nanoseconds then add ``A.ns + carry_q`` with the carry as a carry-in, so each cycle has one 32-bit add for the fraction, one 30-bit add for the nanoseconds and one 34-bit look-ahead add, all in parallel.
 
-The rollover at 10^9 is decided a cycle ahead as well. Because 10^9 is a multiple of 64, the counter keeps a flag, ``top_q``, that is set when the nanoseconds lie in the last 64 ns block of the second. The flag for the next cycle needs only two 24-bit equality compares on the current value and the carry out of the low six bits. Inside that block the wrap is the carry out of a 7-bit add of the low bits, and the wrapped value is simply those low bits, so the seconds increment follows a 7-bit add and never a 30-bit compare. Assertions check both flags against their definitions in every cycle, and that the time never decreases except in the cycle that loads a step.
+The rollover at 10^9 is decided a cycle ahead as well. Because 10^9 is a multiple of 64, the counter keeps a flag, ``top_q``, that is set when the nanoseconds lie in the last 64 ns block of the second. The flag for the next cycle needs only two 24-bit equality compares on the current value and the carry out of the low six bits. Inside that block the wrap is the carry out of a 7-bit add of the low bits, and the wrapped value is simply those low bits, so the seconds increment follows a 7-bit add and never a 30-bit compare. The incremented seconds are kept ready in a register of their own, which is loaded with a step and counts up at each wrap. When the 48-bit increment is computed in the cycle of the wrap, synthesis merges it with the wrap select into one carry chain behind the wrap decision, which costs the time base about 240 ps of slack in ``make synth``. Assertions check both flags against their definitions in every cycle, and that the time never decreases except in the cycle that loads a step.
 
 Steps and resynchronization
 ---------------------------
@@ -36,6 +36,8 @@ r + 61, 62  Phase countdown placed and loaded
 r + 63      Time loaded, valid from cycle J = r + 64
 ==========  ==========================================================================
 
+A servo request that cannot start at once, because the sequence is running or a software request has the cycle, is kept in a one-entry register and offered again in every cycle until it starts. The software request needs no such register, because the control keeps ``sw_step_i`` valid until the sequence starts, and STATUS.STEP_BUSY covers that wait.
+
 The reduction uses one 30-bit compare and subtract per cycle against the interval shifted down by one bit each cycle, so there is no divider. Every add in the sequence is at most 33 bits, and the 48-bit seconds add is split into two halves with a registered carry. The carry look-ahead of the counter is recomputed at the load from the loaded fraction and the addend of cycle J.
 
 Countdowns
@@ -58,16 +60,18 @@ The scheduler's countdown holds the time from T(c) to the next grid point less t
 
 Arming takes nine steps: the seconds are compared with T and T + 1, the nanosecond difference is formed, the range is checked on it, and the lead, the fraction of T and ten addends (the cycles until the load) are subtracted with one add per stage. The countdown is placed in cycle s + 8 and loaded in cycle s + 9.
 
-A step reaches the scheduler seven cycles before the time changes. Over three stages it forms -(Δ + A) and checks the range, and the countdown takes that value as its operand in place of the normal one in cycle J - 4. The countdown runs two cycles ahead of the port, so from cycle J - 3 on its decisions are for words in the stepped time, while the decision made in cycle J - 4 itself still predicts the old count and is for the word of cycle J - 1, which is in the old time. Both are therefore right without any correction. When the old count predicts a launch for cycle J - 3, the operand waits until the cycle after that launch, which is far from any other grid point. The operand can be late only while the count is negative and periods are being added, and any decision made while it is late is suppressed, so such a grid point is skipped.
+A step reaches the scheduler seven cycles before the time changes. Over three stages it forms -(Δ + A) and checks the range, and the countdown takes that value as its operand in place of the normal one in cycle J - 4. The countdown runs two cycles ahead of the port, so from cycle J - 3 on its decisions are for words in the stepped time, while the decision made in cycle J - 4 itself still predicts the old count and is for the word of cycle J - 1, which is in the old time. Both are therefore right without any correction. When the old count predicts a launch for cycle J - 3, the operand waits until the cycle after that launch, which is far from any other grid point. The step operand has priority over the period that is added for a passed grid point, so a step that arrives while the count is negative is applied in cycle J - 4 like any other, and the count decides which grid points have passed in the stepped time. The grid index is not advanced in that cycle.
+
+Steps can follow each other into the countdown while it is still negative, so the range check also looks at the count. In the first of the three stages the unit forms the count less the step's nanoseconds, a 34-bit subtract into a register, and the second stage rejects the step when that value lies outside ±2^30 ns. The count moves by at most three periods between that sample and the cycle that applies the step, and periods are below 2^24 ns, so the count stays well inside its signed 32-bit range.
 
 The spacing rule needs floor(8·P/A), which a restoring divider computes in 28 cycles after each launch with a 37-bit compare per cycle. Its result, adjusted by the previous launch's bin, is split into a cycle count and a bin, so the check against the cycles since the last launch is one 33-bit compare and a 3-bit compare, in parallel with the placement. The check vetoes the decision, and the grid point then passes and is counted by the negative-count rule like any other skipped point.
 
-The descriptor takes T in the cycle of ``launch_o``, so a step between the decision and the port cannot affect it, and adds (SER_LATENCY + bin)·A/8 in 2^-35 ns units. The 45-bit offset is formed a cycle earlier from the bin, and the fraction carry, the nanoseconds and the rollover with the seconds increment take one stage each. The residual is eight times the count at the launch less the bin's multiple of A, shifted to 2^-16 ns.
+The descriptor takes T in the cycle of ``launch_o``, so a step between the decision and the port cannot affect it, and adds (SER_LATENCY + bin)·A/8 in 2^-35 ns units. The 45-bit offset is formed a cycle earlier from the bin, and the fraction carry, the nanoseconds and the rollover with the seconds increment take one stage each. The residual is eight times the count at the launch less the bin's multiple of A, shifted to 2^-16 ns. The count is short of the grid time by the part of a 2^-35 ns unit that the lead lost when it was rounded up to 2^-32 ns, so those three bits, (-lead) mod 8, go into the low bits of the shifted count, which are otherwise zero. This costs no adder, and it keeps the residual from reading one LSB low.
 
 PPS servo front end
 -------------------
 
-``jd_servo_edge`` registers the deserializer word with the last bin of the previous word, so a rising edge across a word boundary is found. A priority encoder gives the first edge, and the run of ones from it or from bin 0 gives the pulse width in the current word. A 9-bit counter carries the width across words until it reaches GLITCH_MIN or the pulse ends. The timestamp pipeline takes T three cycles after the word, subtracts (24 + DES_LATENCY - j)·A/8 rounded up, and handles the borrow into the seconds, one add per stage. It holds one result until the pulse is accepted or dropped, which is why a new edge is not looked for until then.
+``jd_servo_edge`` registers the deserializer word with the last bin of the previous word, so a rising edge across a word boundary is found. A priority encoder gives the first edge, and the run of ones from it or from bin 0 gives the pulse width in the current word. A 9-bit counter carries the width across words until it reaches GLITCH_MIN or the pulse ends. The timestamp pipeline takes T of the word's own cycle from a three-stage delay of ``time_i``, so a step next to the edge cannot reach the timestamp. It subtracts (DES_LATENCY - j)·A/8, rounded up as a signed value, and handles the borrow or carry into the seconds, one add per stage. It holds one result until the pulse is accepted or dropped, which is why a new edge is not looked for until then.
 
 ``jd_servo_dac`` counts half periods of DAC_DIV + 1 cycles. It drives SCLK, SYNC_N and SDIN from registers that change only at the start of a half period.
 
@@ -85,6 +89,7 @@ Addend multiples                             45     Changes only with ADDEND
 Lead multiplier accumulator                  45     Changes only with ADDEND and the latencies
 Lead round-up in the step sequence           45     Once per step or resynchronization
 Descriptor and timestamp offsets             45     Once per launch or reference pulse
+Scheduler count less the step                34     Registered, once per step
 Spacing divider                              37     One compare and subtract per cycle for 28 cycles
 ===========================================  =====  ================================================
 
@@ -93,8 +98,8 @@ The slow-corner results below come from ``make synth`` with JD_DESIGN set to the
 ==================  ===============  ===============  ==========================================================
 Unit                WC setup (ps)    BC setup (ps)    Worst WC path
 ==================  ===============  ===============  ==========================================================
-jd_time_base        393.7            980.9            Round-up of the output lead in the step sequence (45 bits)
-jd_pulse_scheduler  322.8            840.6            ``step_i`` port to the scheduler countdown's step operand
+jd_time_base        498.4            1001.2           Round-up of the output lead in the step sequence (45 bits)
+jd_pulse_scheduler  377.0            874.5            ``step_i`` port to the first stage of the step's nanoseconds
 ==================  ===============  ===============  ==========================================================
 
 The scheduler's grid index is a 48-bit increment. It is enabled from registers only and held at 0 while the scheduler is disarmed, because an enable from the disarm or arm inputs was placed ahead of its carry chain by synthesis and failed by 134 ps.
@@ -102,8 +107,7 @@ The scheduler's grid index is a 48-bit increment. It is enabled from registers o
 Known limitations
 -----------------
 
-* The servo loop, lock detection, holdover, the acceptance window and the doubled and missing checks are not built. The front end reports timestamps and glitches only.
-* A step that reaches the scheduler while it is adding periods for passed grid points is applied late, and a grid point decided in between is skipped, as stated in the interface specification.
-* A change of ADDEND or SER_LATENCY while the scheduler is armed is not applied to its countdown, and one during a step makes the step inaccurate.
+* A change of ADDEND during a step makes the step inaccurate. The control refuses ADDEND writes only while the scheduler is armed, so the rule for a step in progress is left to software.
+* The time base's hold of a servo step is tested by forcing its servo request port at the top level, not with a step made by the servo loop itself.
 * The units are exercised by the top-level timing tests, and by no unit testbench of their own.
 * Slow-corner timing has been run after synthesis only. Placement, routing and the timing of the reset release have not been run for these units.

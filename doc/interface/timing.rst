@@ -34,12 +34,27 @@ Counting
 
 Time is 48-bit seconds, 30-bit nanoseconds (0 to 10^9 - 1) and a 32-bit fraction in 2^-32 ns. In every cycle c without a step, T(c+1) = T(c) + A(c - 3), where A(c - 3) is the addend that was on ``tb_regs_i`` three cycles earlier. The fraction carries into the nanoseconds and the nanoseconds roll over into the seconds at 10^9. The seconds wrap modulo 2^48. After reset T is 0 in exactly the four cycles R to R + 3, where R is the first cycle after reset as defined in the sample path section, and T(R + 4) = A. With a constant ADDEND and no step, T(R + 3 + n) = n·A. T(c) is the time of bin 0 of the words on the serializer ports in cycle c, so bin j of that word is at T(c) + j·A/8 on the block's port timeline.
 
-ADDEND must lie from 1 ns to below 8 ns. Change it only while the scheduler is disarmed and no step is in progress, because the scheduler's countdown and a pending step both assume the addend that was current when they started. A change during a step makes the stepped time wrong by up to 64 times the change.
+ADDEND must lie from 1 ns to below 8 ns. The scheduler forms its countdown and its launch lead from ADDEND and SER_LATENCY at ARM, and the servo front end uses ADDEND and DES_LATENCY for every timestamp. The control therefore refuses a write to ADDEND_NS, ADDEND_FRAC, SER_LATENCY or DES_LATENCY with PSLVERR while the scheduler is armed or an ARM is in progress (register section), and the write has no effect. A write that is taken in access cycle a reaches ``tb_regs_i`` in cycle a + 1 and applies as follows.
+
+============  ==========================================================================================
+Register      Applies to
+============  ==========================================================================================
+ADDEND        The time from the increment T(a + 5) - T(a + 4) on, by the counting rule above. It also starts a resynchronization.
+SER_LATENCY   The output PPS from cycle J of the resynchronization that the change starts, and the launches from the next ARM.
+DES_LATENCY   Timestamps of reference edges whose word arrives in cycle a + 64 or later. An edge whose word arrives earlier can use either value.
+============  ==========================================================================================
+
+A step in progress assumes the addend that was current when it started, and a change of ADDEND during a step makes the stepped time wrong by up to 64 times the change. Change ADDEND only while STATUS.STEP_BUSY is 0 and the servo loop is off.
 
 Time steps
 ~~~~~~~~~~
 
-A step request is a cycle r in which ``sw_step_i.valid`` or ``servo_step_i.valid`` is 1 and ``step_busy_o`` is 0. When both are valid in that cycle the software step is taken and the servo step is ignored. A request in a cycle in which ``step_busy_o`` is 1 is ignored. A request whose nanoseconds field has a magnitude of 10^9 or more is taken as a step of zero, so ``step_busy_o`` rises as below but ``step_o`` stays invalid and the time is not stepped. The step amount is Δ = sec·10^9 + ns + frac·2^-32 ns, with sec and ns signed and frac unsigned.
+The time base takes a step request in a cycle r in which ``step_busy_o`` is 0, and it never drops a request that it cannot take at once:
+
+* The control holds a software request on ``sw_step_i``, valid and with its fields unchanged, until the time base takes it. ``sw_step_i.valid`` therefore falls in cycle r + 1. A software request is taken before a servo request in the same cycle.
+* A servo request is valid for one cycle. When it finds ``step_busy_o`` at 1, or meets a software request in the same cycle, the time base holds it and takes it in the first cycle in which ``step_busy_o`` is 0 and no software request is present. One servo request is held at a time, and a servo request that arrives while one is held is ignored.
+
+A request whose nanoseconds field has a magnitude of 10^9 or more is taken as a step of zero, so ``step_busy_o`` rises as below but ``step_o`` stays invalid and the time is not stepped. The step amount is Δ = sec·10^9 + ns + frac·2^-32 ns, with sec and ns signed and frac unsigned.
 
 =============================  ==============================================================
 Cycle                          What happens
@@ -51,6 +66,8 @@ r + 64 (cycle J)               The step takes effect: T(J) = T(J-1) + A + Δ.
 =============================  ==============================================================
 
 The step may carry the time across a seconds rollover in either direction, and any later rollover follows from the new value. ``step_o`` is valid seven cycles before J (StepNotice), so the scheduler can apply the step to its own countdown before it decides the first launch that leaves in the new time. Between two steps, time never decreases.
+
+Software sees the request through STATUS.STEP_BUSY, which reads 1 while the control holds a software request or ``step_busy_o`` is 1, as they stand in the setup cycle of the read. A CMD.STEP write is refused with PSLVERR when STATUS.STEP_BUSY is 1 in its setup cycle, and a CMD.STEP that is not refused always takes effect. Its request reaches the time base in cycle a + 1, where a is the access cycle of the write. On a free time base r = a + 1 and J = a + 65. A resynchronization or a servo step that starts in the setup or access cycle of the write delays it until ``step_busy_o`` falls, so J lies from a + 65 to a + 128. The time base samples STEP_SEC, STEP_NS and STEP_FRAC in cycle r, so do not write them while STATUS.STEP_BUSY is 1.
 
 A change of REF_INTERVAL, SER_LATENCY or ADDEND starts a resynchronization of the reference phase and the output PPS, and so does leaving reset. It runs exactly like a step with Δ = 0 and no ``step_o``, so ``step_busy_o`` is 1 for 63 cycles and the new values apply from cycle J. It starts in the first cycle in which ``step_busy_o`` is 0 and the addend has been the same on ``tb_regs_i`` for the last three cycles. A step request in that cycle takes precedence and resynchronizes as well. Until the first resynchronization after reset has ended, ``ref_phase_*`` are 0 and no PPS is sent.
 
@@ -124,13 +141,13 @@ Field             Value
 ================  ===========================================================================
 pulse_index       Grid index k
 sec, ns           P rounded down to the ns
-residual          (t_k - e) - P in 2^-16 ns, rounded down
+residual          t_k - P in 2^-16 ns, rounded down
 locked            ``servo_status_i.locked`` in the launch decision cycle
 holdover          ``servo_status_i.holdover`` in the launch decision cycle
 ref_lost          ``servo_status_i.ref_lost`` in the launch decision cycle
 ================  ===========================================================================
 
-The residual is the grid time less the start of the edge's serializer bin, as in the trace header, and it is not measured from the rounded time in sec and ns. By the launch rule it lies from 0 to below A/8, which is 0 to 15,359 at the product addend. The grid time is therefore P plus the residual, to within 2^-16 ns.
+The residual is the grid time less the start of the edge's serializer bin, as in the trace header, and it is not measured from the rounded time in sec and ns. By the launch rule it lies from 0 to A/8, which is 0 to 15,359 at the product addend, where e is 0. The grid time is therefore P plus the residual, to within 2^-16 ns.
 
 Arming
 ~~~~~~
@@ -145,7 +162,6 @@ Skipped grid points
 A grid point is skipped, counted with one ``sched_events_o.launch_skipped`` pulse and its index k still used up, when
 
 * its edge would lie fewer than floor(8·P/A) bins after the edge of the previous launch, where P is the period of that launch's pulse. The spacing is counted in bins on the port timeline, as 8 times the cycle difference plus the difference of the bins. The first launch after arming has no such check.
-* the scheduler decides it while a step is waiting to be applied to its countdown. A step is applied in cycle J - 4, or, when a launch is decided in that cycle, in the cycle after that launch, so this only happens when the step reaches the scheduler while it is adding periods for passed grid points (below).
 * it has passed, for example after a forward step. The scheduler then adds one period per cycle, one skip per cycle, until the next grid point lies ahead.
 
 In the absence of steps and addend changes no grid point is skipped, because the bin spacing of two consecutive edges is never less than floor(8·P/A).
@@ -153,69 +169,14 @@ In the absence of steps and addend changes no grid point is skipped, because the
 Time steps
 ~~~~~~~~~~
 
-A step moves the time, not the grid. A backward step makes the next launch later and a forward step makes it sooner or skips grid points as above. The scheduler rejects a step when Δ + A, rounded down to the ns, lies outside -2^30 + 1 to 2^30 - 1, when the seconds field is outside -1 to 1, or when the previous step has not yet been applied to its countdown (this only happens while it is catching up on passed grid points). It then disarms, and ``sched_events_o.step_disarm`` pulses, three cycles after ``step_i.valid``, with ``armed`` low from the same cycle. A launch decided before the step is applied is placed in the time before the step, and every later launch in the stepped time, so every edge satisfies the launch rule above. A disarmed scheduler ignores steps.
+A step moves the time, not the grid. A backward step makes the next launch later and a forward step makes it sooner or skips grid points as above. The scheduler applies a step to its countdown in cycle J - 4, or, when a launch is decided in that cycle, in the cycle after that launch. This holds also while it is adding periods for passed grid points, so a grid point is skipped as passed only when it lies behind the time after every step that has reached the scheduler. For example, a backward step that arrives while the scheduler passes the grid points jumped over by an earlier forward step ends the passing at the first grid point that lies ahead in the time after both steps.
 
-PPS servo front end
--------------------
+The scheduler rejects a step when Δ + A, rounded down to the ns, lies outside -2^30 + 1 to 2^30 - 1, or when the seconds field is outside -1 to 1. It also rejects a step that would leave the next grid point more than 2^30 ns away, that is, when R - Δ lies outside -2^30 to 2^30 ns. Here R is the time from T(J - 6) to the grid point that the scheduler counts down to in cycle J - 6 (the first one neither launched nor skipped by then), less the output lead (16 + SER_LATENCY)·A/8. R is negative while the scheduler passes grid points. The comparison is made on whole nanoseconds and can be off by a few addends, so keep R - Δ at least 100 ns from the limits where the outcome matters. A second forward step of 0.7 s that arrives while the scheduler still passes the grid points of a first one is rejected in this way, and so is a second backward step of 0.7 s. On a rejected step the scheduler disarms, and ``sched_events_o.step_disarm`` pulses, three cycles after ``step_i.valid``, with ``armed`` low from the same cycle. A launch decided before the step is applied is placed in the time before the step, and every later launch in the stepped time, so every edge satisfies the launch rule above. A disarmed scheduler ignores steps.
 
-Ports
-~~~~~
+PPS servo
+---------
 
-====================  ===  ================  ================================================================
-Port                  Dir  Type              Function
-====================  ===  ================  ================================================================
-clk_i                 in   logic             Sample clock
-rst_ni                in   logic             Asynchronous reset, active low
-pps_ref_des_i         in   8 bits            Reference PPS word from the external deserializer
-time_i                in   tai_t             T(c) from the time base
-ref_phase_ns_i        in   30 bits           Reference phase, unused in this release
-ref_phase_frac_i      in   32 bits           Reference phase, unused in this release
-tb_regs_i             in   tb_regs_t         ADDEND and DES_LATENCY
-servo_regs_i          in   servo_regs_t      GLITCH_MIN, DAC_WORD, DAC_DIV, DAC write strobe
-servo_step_o          out  step_t            Step command, never valid in this release
-servo_status_o        out  servo_status_t    Timestamp and DAC status
-servo_events_o        out  servo_events_t    One-cycle event strobes
-dac_sclk_o            out  logic             DAC serial clock
-dac_sync_no           out  logic             DAC frame select, active low
-dac_sdin_o            out  logic             DAC serial data
-====================  ===  ================  ================================================================
-
-Every output is driven from a register. In this release the loop is not built. ``servo_step_o`` is never valid, ``locked``, ``holdover``, ``ref_lost``, ``phase_err`` and ``dac_avg`` are 0, and the events ``doubled``, ``missing``, ``outside``, ``ref_loss``, ``lock_gained`` and ``lock_lost`` never pulse.
-
-Edge detection and glitch filter
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Bin j of the word on ``pps_ref_des_i`` in cycle c is a rising edge when it is 1 and the bin before it (bin j - 1, or bin 7 of the word of cycle c - 1) is 0. Only the first rising edge of a word is considered. The edge starts a pulse, which is accepted once the input has been 1 for W = max(GLITCH_MIN, 1) consecutive bins from the edge (the edge bin included). The pulse ends in the first word, from the edge's word on, that holds a 0 after the edge. If it ends before it is accepted, it is a glitch: ``servo_events_o.glitch`` pulses in cycle e + 2, where e is the cycle of the word in which it ended, and nothing is stored.
-
-After a pulse has ended, the front end looks for the next rising edge from the word after the one in which it ended. It also waits for the pulse's timestamp to be stored or dropped, so it starts no earlier than the word of cycle max(c + 8, q + 2) after an accepted pulse and max(c + 8, e + 2) after a glitch (c and q as below). A rising edge in an earlier word, including the rest of the word in which the pulse ended, is not seen.
-
-Timestamp
-~~~~~~~~~
-
-The timestamp of an accepted pulse whose edge is in bin j of the word of cycle c is the time of the edge at the deserializer's pin:
-
-.. code-block:: none
-
-   ts = T(c) + (j - DES_LATENCY)·A/8,  rounded down to 2^-32 ns
-
-The block computes it from T(c + 3), that is T(c + 3) - (24 + DES_LATENCY - j)·A/8, so it is exact only while no step takes effect in cycles c + 1 to c + 3 and the addend does not change. ``servo_status_o.ref_ts`` takes the new value, ``servo_status_o.ts_valid`` is set and stays set until reset, and ``servo_events_o.ts_new`` pulses, all in cycle max(c + 9, q + 3), where q is the cycle of the word that completes W bins.
-
-VCXO DAC interface
-~~~~~~~~~~~~~~~~~~
-
-A frame sends 24 bits, MSB first: four zero bits and then the 20-bit word. ``dac_sdin_o`` changes on the rising edge of ``dac_sclk_o`` and the DAC samples it on the falling edge. ``dac_sclk_o`` idles low, ``dac_sync_no`` idles high and ``dac_sdin_o`` idles low. Each half period of the serial clock is H = DAC_DIV + 1 cycles.
-
-A cycle w in which ``servo_regs_i.dac_write`` is 1 and ``dac_busy`` is 0 starts a frame with ``servo_regs_i.dac_word`` as sampled in cycle w. A write while ``dac_busy`` is 1 is ignored.
-
-================================  ==========================================================
-Cycle                             Pins
-================================  ==========================================================
-w + 1                             ``dac_sync_no`` falls, ``dac_busy`` rises
-w + 1 + (2k + 1)·H, k = 0 to 23   ``dac_sclk_o`` rises and ``dac_sdin_o`` takes frame bit 23 - k
-w + 1 + (2k + 2)·H                ``dac_sclk_o`` falls, the DAC samples bit 23 - k
-w + 1 + 49·H                      ``dac_sync_no`` rises, ``dac_sdin_o`` returns to 0
-w + 1 + 50·H                      ``dac_busy`` falls, a new write is accepted in this cycle
-================================  ==========================================================
+The reference timestamp, the glitch filter, the VCXO DAC interface and the loop are specified in the PPS servo section. The servo reads T(c) and ``ref_phase_*`` from the time base and commands its steps through ``servo_step_i`` as described above.
 
 Latencies
 ---------
@@ -225,9 +186,8 @@ The block refers every time to the pins of the external parts. Two registers hol
 =========================  =====  ==========================================================================
 Constant                   Bins   Meaning
 =========================  =====  ==========================================================================
-PpsInLatencyBins           24     From a reference word on ``pps_ref_des_i`` to the cycle whose T is used for its timestamp
 PpsOutLatencyBins          16     From the cycle whose T places a PPS edge to its word on ``pps_out_ser_o``
 LaunchOutLatencyBins       16     From the cycle whose T places a launch edge to its word on ``launch_ser_o``
 =========================  =====  ==========================================================================
 
-The output PPS and the launch logic therefore lead by (16 + SER_LATENCY)·A/8, and a timestamp is corrected by (24 + DES_LATENCY)·A/8. With these leads, the formulas above hold at the pins.
+The output PPS and the launch logic therefore lead by (16 + SER_LATENCY)·A/8. A timestamp is taken from T of the cycle of its own word and corrected by DES_LATENCY·A/8. With these corrections, the formulas above hold at the pins.

@@ -42,3 +42,23 @@ converter_ARGS := +test=converter +seed=9
 RUNS += launch_subbin_step
 launch_subbin_step_BUILD := timing
 launch_subbin_step_ARGS := +test=launch_subbin_step +seed=10
+
+RUNS += step_busy_hold
+step_busy_hold_BUILD := timing
+step_busy_hold_ARGS := +test=step_busy_hold +seed=11
+
+RUNS += ref_step_edge
+ref_step_edge_BUILD := timing
+ref_step_edge_ARGS := +test=ref_step_edge +seed=12
+
+RUNS += step_catchup
+step_catchup_BUILD := timing
+step_catchup_ARGS := +test=step_catchup +seed=13
+
+RUNS += armed_latency
+armed_latency_BUILD := timing
+armed_latency_ARGS := +test=armed_latency +seed=14
+
+RUNS += launch_residual
+launch_residual_BUILD := timing
+launch_residual_ARGS := +test=launch_residual +seed=15

@@ -62,6 +62,7 @@ module tb_timing;
 
   localparam tfix_t Addend = tfix_t'(64'h1_E000_0000);
   localparam int MinSpacingSlack = 0;
+  localparam int StepCycles = 64;
 
   logic clk;
   logic rst_n;
@@ -177,6 +178,16 @@ module tb_timing;
   longint watchdog_cycles;
   string test_name;
 
+  // Time base output per cycle, recorded while trace_time is set
+  bit trace_time;
+  tfix_t time_trace[longint];
+
+  // Trace headers: pulse index, time and residual of every frame
+  longint header_index[$];
+  tfix_t header_time[$];
+  int header_residual[$];
+  logic [127:0] header_first;
+
   // Stream frames: beats per frame and bad magic count
   int frame_beats;
   int frames_seen;
@@ -204,6 +215,9 @@ module tb_timing;
       launch_dec.sample(cycle, launch_word);
       pps_dec.sample(cycle, pps_out);
       dac_dec.sample(cycle, dac_sclk, dac_sync_n, dac_sdin);
+    end
+    if (trace_time) begin
+      time_trace[cycle] = tfix_from(dut.tai_time.sec, dut.tai_time.ns, dut.tai_time.frac);
     end
     if (cycle > watchdog_cycles) begin
       $display("TEST FAILED: cycle watchdog at %0d in %s", cycle, test_name);
@@ -318,6 +332,12 @@ module tb_timing;
       frame_beats <= 0;
     end else if (axis.valid) begin
       if (frame_beats == 0 && axis.data[15:0] != 16'hDA5C) bad_magic++;
+      if (frame_beats == 0) header_first <= axis.data;
+      if (frame_beats == 1) begin
+        header_index.push_back(longint'(header_first[79:32]));
+        header_time.push_back(tfix_from(header_first[127:80], axis.data[29:0], 32'd0));
+        header_residual.push_back(int'(axis.data[45:30]));
+      end
       if (axis.last) begin
         last_trailer <= axis.data;
         frame_lengths.push_back(frame_beats + 1);
@@ -502,6 +522,7 @@ module tb_timing;
     ramp_code = 14'h1234;
     prbs_history = 15'h4A5D;
     inject_errors = 0;
+    trace_time = 0;
     nonzero_input = 0;
     zero_records = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "launch_grid";
