@@ -13,6 +13,7 @@ The block is one synchronous design on ``clk_i``. Its sample path runs from the 
    design/gauge_filter
    design/trace_packer
    design/timing
+   design/pps_servo
    design/control
    design/physical
    verification

@@ -14,6 +14,7 @@ The block is synchronous to ``clk_i`` (533.33 MHz, 1.875 ns). There is one activ
    interface/state_streamer
    interface/gauge_packer
    interface/timing
+   interface/pps_servo
 
 Ports
 -----
@@ -137,7 +138,7 @@ At each launch the launch edge's position E on ``launch_ser_o`` is known to the 
 Trace format
 ------------
 
-A trace is one AXI4-Stream frame of a two-beat header, the samples and a one-beat trailer. Fields are little-endian: lane k of a beat is bits 16k+15 to 16k, and byte 0 is bits 7 to 0.
+A trace is one AXI4-Stream frame of a three-beat header, the samples and a one-beat trailer. Fields are little-endian: lane k of a beat is bits 16k+15 to 16k, and byte 0 is bits 7 to 0.
 
 Header beat 0:
 
@@ -145,7 +146,7 @@ Header beat 0:
 Bits       Field
 =========  =====================================================================
 15:0       Magic, 0xDA5C
-23:16      Version, 0x01
+23:16      Version, 0x02
 31:24      Flags: bit 0 locked, bit 1 holdover, bit 2 reference lost, bit 3 reinitialized pulse, bit 4 high-pass reset, other bits 0
 79:32      Pulse index, the grid index k
 127:80     TAI seconds of the launch edge at the pin
@@ -165,11 +166,21 @@ Bits       Field
 68:60      Gauge L
 90:69      WIN_OFFSET
 108:91     WIN_LENGTH
-126:109    Sample count of this trace
+126:109    Sample count of this trace, TRACE_COUNT
 127        0
 =========  =====================================================================
 
-Sample i of the trace is in lane i mod 8 of beat 2 + floor(i/8). Each sample is a 16-bit two's complement result, and -32768 (0x8000) is the invalid code. The last sample beat can be partial: TKEEP is set for the bytes of its valid lanes and the other bytes are 0. Header and trailer beats have every TKEEP bit set. In this release the sample count equals WIN_LENGTH.
+Header beat 2:
+
+=========  =====================================================================
+Bits       Field
+=========  =====================================================================
+17:0       TRACE_START
+35:18      TRACE_STRIDE
+127:36     0
+=========  =====================================================================
+
+Sample i of the trace is the result of bin TRACE_START + i·TRACE_STRIDE and is in lane i mod 8 of beat 3 + floor(i/8). Each sample is a 16-bit two's complement result, and -32768 (0x8000) is the invalid code. The last sample beat can be partial: TKEEP is set for the bytes of its valid lanes and the other bytes are 0. Header and trailer beats have every TKEEP bit set. How the selection combines with averaging and the output mode is given in the gauge filter and trace packer section.
 
 Trailer beat:
 
@@ -184,12 +195,12 @@ Bits       Field
 127:120    0xE5
 =========  =====================================================================
 
-The counts cover every bin of the pulse's window. A bin is counted in one of the first two fields at most, by the first reason in the table's order. A faded bin is counted both as other invalid and as faded.
+The counts cover only the bins that the trace carries. A bin is counted in one of the first two fields at most, by the first reason in the table's order. A faded bin is counted both as other invalid and as faded.
 
 Host backpressure
 ~~~~~~~~~~~~~~~~~
 
-A FIFO of at least 64 beats sits in front of the stream. A trace starts only if the previous trace's trailer is already in the FIFO and the FIFO has room for both header beats. Otherwise the whole trace is skipped, nothing of it is sent, and CNT_TRACE_SKIPPED counts it. A sample that finds the FIFO full is not stored. It is owed and is sent later as the invalid code in its place, and CNT_HOST_LOST counts it. The loss is decided per beat of eight samples, as the gauge filter and trace packer section describes. The trailer follows the last owed sample. A started trace therefore always has its stated length and framing, and the sample path is never held.
+A FIFO of at least 64 beats sits in front of the stream. A trace starts only if the previous trace's trailer is already in the FIFO and the FIFO has room for its three header beats. Otherwise the whole trace is skipped, nothing of it is sent, and CNT_TRACE_SKIPPED counts it. A sample that finds the FIFO full is not stored. It is owed and is sent later as the invalid code in its place, and CNT_HOST_LOST counts it. The loss is decided per beat of eight samples, as the gauge filter and trace packer section describes. The trailer follows the last owed sample. A started trace therefore always has its stated length and framing, and the sample path is never held.
 
 Reset and drain
 ---------------
@@ -214,5 +225,6 @@ IRQ clear with a new event of the same bit     Bit stays set
 Coefficient write and a tap load               Refused with PSLVERR while ENABLE is set or STATUS.IDLE is 0 and the set belongs to the last launched or the next pulse
 CMD.STEP right behind another CMD.STEP          The second is refused with PSLVERR
 ARM while an ARM is being answered              The second is refused with PSLVERR
+ADDEND or latency write while armed or arming  Refused with PSLVERR, see the registers section
 Record write and read of one burst             Reads of a burst for pulse n+1 wait for pulse n's write of that burst, see the state streamer section
 =============================================  ==============================================================================

@@ -42,7 +42,6 @@ package jd_pkg;
   localparam int unsigned NsPerSecond = 1_000_000_000;
 
   // Pin latencies in serializer bins, see the interface specification
-  localparam int unsigned PpsInLatencyBins = 24;
   localparam int unsigned PpsOutLatencyBins = 16;
   localparam int unsigned LaunchOutLatencyBins = 16;
   localparam int unsigned ExtLatencyWidth = 8;
@@ -72,7 +71,7 @@ package jd_pkg;
 
   // Trace framing
   localparam logic [15:0] TraceMagic = 16'hDA5C;
-  localparam logic [7:0] TraceVersion = 8'h01;
+  localparam logic [7:0] TraceVersion = 8'h02;
 
   typedef logic [BinWidth-1:0] bin_t;
   typedef logic [LenWidth-1:0] len_t;
@@ -329,6 +328,41 @@ package jd_pkg;
     logic [15:0] freq_gain;
     logic [4:0] freq_shift;
   } servo_regs_t;
+
+  // Servo loop states
+  typedef enum logic [2:0] {
+    SERVO_OFF = 3'd0,
+    SERVO_ACQ_WAIT = 3'd1,
+    SERVO_ACQ_FIRST = 3'd2,
+    SERVO_ACQ_SECOND = 3'd3,
+    SERVO_STEP = 3'd4,
+    SERVO_TRACK = 3'd5,
+    SERVO_LOCKED = 3'd6,
+    SERVO_HOLDOVER = 3'd7
+  } servo_state_e;
+
+  // Servo phase error in 2^-16 ns, with its step and tests
+  localparam int unsigned ServoErrWidth = NsWidth + 1 + 16;
+
+  typedef struct packed {
+    logic valid;
+    logic signed [ServoErrWidth-1:0] e16;
+    logic signed [31:0] e32;
+    logic under;
+    logic in_window;
+    logic out_of_range;
+    logic signed [NsWidth:0] step_ns;
+    logic [FracWidth-1:0] step_frac;
+  } servo_err_t;
+
+  // Servo word operations
+  typedef enum logic [2:0] {
+    WORD_NONE = 3'd0,
+    WORD_SEED = 3'd1,
+    WORD_FREQ = 3'd2,
+    WORD_LOOP = 3'd3,
+    WORD_HOLD = 3'd4
+  } servo_op_e;
 
   typedef struct packed {
     logic locked;

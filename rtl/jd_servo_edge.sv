@@ -7,10 +7,15 @@ module jd_servo_edge (
     input  logic                                          rst_ni,
     input  logic            [        jd_pkg::SerBins-1:0] word_i,
     input  jd_pkg::tai_t                                  time_i,
+    input  logic            [        jd_pkg::NsWidth-1:0] ref_phase_ns_i,
+    input  logic            [      jd_pkg::FracWidth-1:0] ref_phase_frac_i,
+    input  logic            [        jd_pkg::NsWidth-1:0] interval_i,
     input  jd_pkg::addend_t                               addend_i,
     input  logic            [jd_pkg::ExtLatencyWidth-1:0] des_latency_i,
     input  logic            [                        7:0] glitch_min_i,
     output jd_pkg::tai_t                                  stamp_o,
+    output logic            [        jd_pkg::NsWidth-1:0] phase_ns_o,
+    output logic            [      jd_pkg::FracWidth-1:0] phase_frac_o,
     output logic                                          stamp_new_o,
     output logic                                          stamp_valid_o,
     output logic                                          glitch_o
@@ -60,6 +65,17 @@ module jd_servo_edge (
   logic signed [NsWidth+1:0] ns_q;
   tai_t stamp_q;
   logic ready_q;
+
+  tai_t [2:0] time_delay_q;
+  logic [2:0][NsWidth-1:0] phase_ns_delay_q;
+  logic [2:0][FracWidth-1:0] phase_frac_delay_q;
+  logic [NsWidth-1:0] phase_snap_ns_q;
+  logic [FracWidth-1:0] phase_snap_frac_q;
+  logic phase_borrow_q;
+  logic [FracWidth-1:0] phase_frac_q;
+  logic signed [NsWidth+1:0] phase_ns_q;
+  logic [NsWidth-1:0] phase_wrap_ns_q;
+  logic [FracWidth-1:0] phase_wrap_frac_q;
 
   multiples_t multiples;
   mult_t lead;
@@ -164,11 +180,26 @@ module jd_servo_edge (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .addend_i(addend_i),
-      .factor_i(9'(PpsInLatencyBins) + {1'b0, des_latency_i}),
+      .factor_i({1'b0, des_latency_i}),
       .product_o(lead)
   );
 
-  // Take the time three cycles after the word and subtract the input latency
+  // Delay the time and the phase to the cycle of the word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_delay_q <= '0;
+      phase_ns_delay_q <= '0;
+      phase_frac_delay_q <= '0;
+    end else begin
+      time_delay_q <= {time_delay_q[1:0], time_i};
+      phase_ns_delay_q <= {phase_ns_delay_q[1:0], ref_phase_ns_i};
+      phase_frac_delay_q <= {phase_frac_delay_q[1:0], ref_phase_frac_i};
+    end
+  end
+
+  // Take the time of the word and move it by the input latency
+  // The offset is negative when the edge bin lies beyond DES_LATENCY, so it is rounded up as a
+  // signed value and the nanoseconds can pass either end of the second.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
@@ -187,16 +218,19 @@ module jd_servo_edge (
         bin_q <= edge_bin;
       end
       if (stage_q[1]) begin
-        snap_q <= time_i;
+        snap_q <= time_delay_q[2];
       end
       offset_q <= lead - multiples[bin_q];
-      offset_ceil_q <= span_t'({19'd0, offset_q + mult_t'(7)} >> 3);
+      offset_ceil_q <= span_t'($signed({{19{offset_q[MultWidth-1]}}, offset_q + mult_t'(7)}) >>> 3);
       {borrow_q, frac_q} <= {1'b0, snap_q.frac} - {1'b0, offset_ceil_q.frac};
       ns_q <= $signed({2'd0, snap_q.ns}) - offset_ceil_q.ns - $signed({31'd0, borrow_q});
       if (stage_q[StageCount-1]) begin
         if (ns_q < 0) begin
           stamp_q.ns  <= NsWidth'($unsigned(ns_q + 32'sd1_000_000_000));
           stamp_q.sec <= snap_q.sec - 1'b1;
+        end else if (ns_q >= 32'sd1_000_000_000) begin
+          stamp_q.ns  <= NsWidth'($unsigned(ns_q - 32'sd1_000_000_000));
+          stamp_q.sec <= snap_q.sec + 1'b1;
         end else begin
           stamp_q.ns  <= NsWidth'($unsigned(ns_q));
           stamp_q.sec <= snap_q.sec;
@@ -209,10 +243,46 @@ module jd_servo_edge (
     end
   end
 
+  // Take the reference phase in the same cycle and correct it alike
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_snap_ns_q <= '0;
+      phase_snap_frac_q <= '0;
+      phase_borrow_q <= 1'b0;
+      phase_frac_q <= '0;
+      phase_ns_q <= '0;
+      phase_wrap_ns_q <= '0;
+      phase_wrap_frac_q <= '0;
+    end else begin
+      if (stage_q[1]) begin
+        phase_snap_ns_q   <= phase_ns_delay_q[2];
+        phase_snap_frac_q <= phase_frac_delay_q[2];
+      end
+      {phase_borrow_q, phase_frac_q} <= {1'b0, phase_snap_frac_q} - {1'b0, offset_ceil_q.frac};
+      phase_ns_q <= $signed(
+          {2'd0, phase_snap_ns_q}
+      ) - offset_ceil_q.ns - $signed(
+          {31'd0, phase_borrow_q}
+      );
+      if (stage_q[StageCount-1]) begin
+        if (phase_ns_q < 0) begin
+          phase_wrap_ns_q <= NsWidth'($unsigned(phase_ns_q + $signed({2'd0, interval_i})));
+        end else if (phase_ns_q >= $signed({2'd0, interval_i})) begin
+          phase_wrap_ns_q <= NsWidth'($unsigned(phase_ns_q - $signed({2'd0, interval_i})));
+        end else begin
+          phase_wrap_ns_q <= NsWidth'($unsigned(phase_ns_q));
+        end
+        phase_wrap_frac_q <= phase_frac_q;
+      end
+    end
+  end
+
   // Publish an accepted timestamp and report glitches
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stamp_o <= '0;
+      phase_ns_o <= '0;
+      phase_frac_o <= '0;
       stamp_new_o <= 1'b0;
       stamp_valid_o <= 1'b0;
       glitch_o <= 1'b0;
@@ -221,6 +291,8 @@ module jd_servo_edge (
       glitch_o <= glitch;
       if (ready_q && slot_busy_q && slot_accepted_q) begin
         stamp_o <= stamp_q;
+        phase_ns_o <= phase_wrap_ns_q;
+        phase_frac_o <= phase_wrap_frac_q;
         stamp_new_o <= 1'b1;
         stamp_valid_o <= 1'b1;
       end

@@ -7,6 +7,7 @@ rtl/jd_adc_capture.sv
 rtl/jd_dc_pkg.sv
 rtl/jd_dc_sine_table.sv
 rtl/jd_dc_mul.sv
+rtl/jd_dc_csd.sv
 rtl/jd_dc_tree.sv
 rtl/jd_dc_mixer.sv
 rtl/jd_dc_hb1.sv
@@ -31,6 +32,10 @@ rtl/jd_tb_step.sv
 rtl/jd_time_base.sv
 rtl/jd_servo_edge.sv
 rtl/jd_servo_dac.sv
+rtl/jd_servo_error.sv
+rtl/jd_servo_mul.sv
+rtl/jd_servo_word.sv
+rtl/jd_servo_fsm.sv
 rtl/jd_pps_servo.sv
 rtl/jd_pulse_scheduler.sv
 rtl/jd_ctrl_pkg.sv

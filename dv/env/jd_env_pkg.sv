@@ -8,6 +8,8 @@ package jd_env_pkg;
   `include "jd_axi_mem.svh"
   `include "jd_axis_sink.svh"
   `include "jd_ser_link.svh"
+  `include "jd_plant.svh"
+  `include "jd_servo_model.svh"
   `include "jd_synth.svh"
   `include "jd_ref_model.svh"
   `include "jd_front_model.svh"

@@ -1,0 +1,9 @@
+-f rtl/jd_sim_models.f
+-f rtl/jd_top.f
++incdir+dv/env
++incdir+dv/tb_servo
+dv/env/jd_env_pkg.sv
+dv/tb_servo/tb_servo_if.sv
+dv/tb_servo/jd_servo_tests_pkg.sv
+dv/tb_servo/tb_servo.sv
+-CFLAGS -O2
