@@ -99,6 +99,8 @@ module jd_control (
   reg_data_t read_data;
   logic read_hit;
   logic shadow_hit;
+  logic timing_hit;
+  logic timing_frozen;
   logic write_error;
   logic arm_refuse;
   logic step_busy;
@@ -221,8 +223,8 @@ module jd_control (
   assign arm_refuse = cmd_bits[CmdArm]
       && (!rw_q[RwCtrl][0] || sched_status_i.armed || arm_busy || arm_wait_q);
 
-  // Count a step issued in the previous cycle as busy, because the time base raises its busy flag
-  // only one cycle after the request.
+  // Count a step request as busy until the time base has taken it. The time base raises its own
+  // flag one cycle after it takes a request, and a servo step can hold it off for up to 63 cycles.
   assign step_busy = step_busy_i || step_q;
 
   // Protect the sets of the last launched pulse and of the next pulse until the drain is over
@@ -238,7 +240,13 @@ module jd_control (
     end
   end
 
+  // Freeze the time base rates and latencies from ARM until the scheduler is disarmed
+  assign timing_hit = rw_hit[RwAddendNs] || rw_hit[RwAddendFrac] || rw_hit[RwSerLatency]
+      || rw_hit[RwDesLatency];
+  assign timing_frozen = sched_status_i.armed || arm_busy || arm_wait_q;
+
   assign write_error = |(fixed_hit & ~FixedWritable)
+      || (timing_hit && timing_frozen)
       || (fixed_hit[RdCmd] && (arm_refuse || (cmd_bits[CmdStep] && step_busy)))
       || (fixed_hit[RdCoefData] && (apply_pending || coef_set_in_use))
       || (shadow_hit && apply_pending);
@@ -369,7 +377,7 @@ module jd_control (
       tp_clear_q <= 1'b0;
       dac_write_q <= 1'b0;
     end else begin
-      step_q <= cmd[CmdStep];
+      step_q <= cmd[CmdStep] || (step_q && step_busy_i);
       disarm_q <= cancel;
       tp_clear_q <= cmd[CmdTpClear];
       dac_write_q <= write_en && addr_q == AddrDacWord && rw_q[RwServoCtrl][1];
@@ -622,13 +630,21 @@ module jd_control (
   assign irq_o = irq_q;
 
   // Check the APB slave
+  logic timing_write;
+
+  assign timing_write = write_en && (addr_q == AddrAddendNs || addr_q == AddrAddendFrac
+      || addr_q == AddrSerLatency || addr_q == AddrDesLatency);
+
   `JD_CTRL_ASSERT(a_ready_held, pready_o |=> pready_o)
-  `JD_CTRL_ASSERT(a_addr_stable, psel_i && penable_i |-> paddr_i == addr_q)
+  // Check the address only in the completing access cycle, because the decode is repeated while
+  // pready_o is low and addr_q still holds its reset value in the first cycle after reset.
+  `JD_CTRL_ASSERT(a_addr_stable, access |-> paddr_i == addr_q)
   `JD_CTRL_ASSERT(a_access_follows_setup, psel_i && !penable_i |=> psel_i && penable_i)
-  `JD_CTRL_ASSERT(a_one_command_pulse, step_q |=> !step_q)
+  `JD_CTRL_ASSERT(a_step_held_until_taken, step_q && !step_busy_i |=> !step_q)
   `JD_CTRL_ASSERT(a_arm_only_enabled, sched_cmd_o.arm |-> enable_o)
   `JD_CTRL_ASSERT(a_irq_level, irq_o == |(irq_status_q & rw_q[RwIrqEnable][NumIrqs-1:0]))
   `JD_CTRL_ASSERT(a_shadow_frozen, apply_pending |-> !shadow_write)
+  `JD_CTRL_ASSERT(a_timing_frozen, timing_write |-> !sched_status_i.armed)
   `JD_CTRL_ASSERT(a_arm_answered, arm_wait_q |-> ##[0:ArmAnswerCycles] !arm_wait_q)
   `JD_CTRL_ASSERT(a_idle_held, !idle_q ##1 idle_q |-> idle_count_q == IdleCountWidth'(IdleHoldCycles))
   `JD_CTRL_ASSERT(a_idle_disabled, idle_q |-> !$past(enable_o))

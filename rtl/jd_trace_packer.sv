@@ -37,7 +37,8 @@ module jd_trace_packer (
   localparam int unsigned StrobeWidth = 5;
   localparam logic [7:0] TrailerMark = 8'hE5;
   localparam logic [FifoCountWidth-1:0] FifoFull = FifoCountWidth'(FifoDepth);
-  localparam logic [FifoCountWidth-1:0] HeaderBeats = 2;
+  localparam int unsigned HeaderCount = 3;
+  localparam logic [FifoCountWidth-1:0] HeaderBeats = FifoCountWidth'(HeaderCount);
   localparam logic [OutCountWidth-1:0] OutFull = OutCountWidth'(OutDepth);
 
   typedef struct packed {
@@ -75,18 +76,22 @@ module jd_trace_packer (
   logic done_q;
   ring_idx_t trace_idx_q;
   logic [1:0] header_left_q;
-  logic header_next_q;
-  beat_t header_q[2];
+  logic [1:0] header_next_q;
+  beat_t header_q[HeaderCount];
   logic [LaneWidth-1:0] lane_q;
   logic [AxisDataWidth-1:0] pack_q;
-  len_t sample_count_q;
+  len_t skip_q;
+  len_t left_q;
+  len_t step_q;
+  len_t count_stream_q;
+  len_t count_edge_q;
+  len_t count_faded_q;
+  len_t count_ovr_q;
   logic hold_valid_q;
   beat_t hold_q;
   logic [OwedWidth-1:0] owed_q;
   logic [FieldWidth-1:0] lost_q;
   logic [StrobeWidth-1:0] strobes_q;
-  logic counts_ready_q;
-  pulse_counts_t counts_q;
 
   // FIFO state
   logic [FifoCountWidth-1:0] used_q;
@@ -115,7 +120,7 @@ module jd_trace_packer (
         write_sel = WR_OWED;
       end else if (hold_valid_q) begin
         write_sel = WR_HOLD;
-      end else if (open_q && done_q && counts_ready_q) begin
+      end else if (open_q && done_q) begin
         write_sel = WR_TRAILER;
       end
     end
@@ -138,17 +143,12 @@ module jd_trace_packer (
   assign skip = sop_in && !start;
   assign take = gf_i.hdr.valid && (gf_i.hdr.sop ? start : active_q);
 
-  // Accept the pulse counts of the open trace
-  logic counts_take;
-
-  assign counts_take = pulse_counts_i.valid && open_q && done_q && !counts_ready_q &&
-      (pulse_counts_i.ring_idx == trace_idx_q);
-
   // Build the header from the descriptors and the ring entry
   ring_entry_t ring_entry;
   launch_desc_t launch_entry;
   beat_t header0;
   beat_t header1;
+  beat_t header2;
   logic [7:0] header_flags;
 
   assign ring_entry = ring_i[gf_i.hdr.ring_idx];
@@ -168,10 +168,9 @@ module jd_trace_packer (
     };
     header0.keep = '1;
     header0.last = 1'b0;
-    // A trace carries every bin of the window, so the sample count is the window length.
     header1.data = {
       1'b0,
-      ring_entry.cfg.win_length,
+      ring_entry.cfg.trace_count,
       ring_entry.cfg.win_length,
       ring_entry.cfg.win_offset,
       ring_entry.cfg.gauge,
@@ -184,7 +183,23 @@ module jd_trace_packer (
     };
     header1.keep = '1;
     header1.last = 1'b0;
+    header2.data = AxisDataWidth'({ring_entry.cfg.trace_stride, ring_entry.cfg.trace_start});
+    header2.keep = '1;
+    header2.last = 1'b0;
   end
+
+  // Select bins start + i * stride by counting down the gap to the next one
+  len_t gap;
+  len_t left;
+  len_t step;
+  logic pick;
+  logic last_pick;
+
+  assign gap = gf_i.hdr.sop ? ring_entry.cfg.trace_start : skip_q;
+  assign left = gf_i.hdr.sop ? ring_entry.cfg.trace_count : left_q;
+  assign step = gf_i.hdr.sop ? ring_entry.cfg.trace_stride - len_t'(1) : step_q;
+  assign pick = take && (gap == '0) && (left != '0);
+  assign last_pick = pick && (left == len_t'(1));
 
   // Pack samples into lanes
   logic [LaneWidth-1:0] lane;
@@ -195,7 +210,7 @@ module jd_trace_packer (
   logic owe;
 
   assign lane = gf_i.hdr.sop ? '0 : lane_q;
-  assign beat_done = take && ((lane == LaneWidth'(Lanes - 1)) || gf_i.hdr.eop);
+  assign beat_done = pick && ((lane == LaneWidth'(Lanes - 1)) || last_pick);
   assign owe = beat_done && hold_valid_q && !write_hold;
 
   always_comb begin
@@ -220,14 +235,19 @@ module jd_trace_packer (
       done_q <= 1'b0;
       trace_idx_q <= '0;
       header_left_q <= '0;
-      header_next_q <= 1'b0;
+      header_next_q <= '0;
       lane_q <= '0;
-      sample_count_q <= '0;
+      skip_q <= '0;
+      left_q <= '0;
+      step_q <= '0;
+      count_stream_q <= '0;
+      count_edge_q <= '0;
+      count_faded_q <= '0;
+      count_ovr_q <= '0;
       hold_valid_q <= 1'b0;
       owed_q <= '0;
       lost_q <= '0;
       strobes_q <= '0;
-      counts_ready_q <= 1'b0;
       launch_fresh_q <= '0;
       align_fresh_q <= '0;
     end else begin
@@ -237,30 +257,52 @@ module jd_trace_packer (
         active_q <= 1'b1;
         done_q <= 1'b0;
         trace_idx_q <= gf_i.hdr.ring_idx;
-        header_left_q <= 2'd2;
-        header_next_q <= 1'b0;
+        header_left_q <= 2'(HeaderCount);
+        header_next_q <= '0;
         lost_q <= '0;
-        sample_count_q <= '0;
-        counts_ready_q <= 1'b0;
+        step_q <= step;
       end else if (write_trailer) begin
         open_q <= 1'b0;
-        counts_ready_q <= 1'b0;
       end
 
       // Header beats
       if (write_sel == WR_HEADER) begin
         header_left_q <= header_left_q - 2'd1;
-        header_next_q <= 1'b1;
+        header_next_q <= header_next_q + 2'd1;
       end
 
-      // Samples
+      // Walk the selection
       if (take) begin
-        lane_q <= beat_done ? '0 : lane + 1'b1;
-        sample_count_q <= (gf_i.hdr.sop ? '0 : sample_count_q) + len_t'(1);
+        left_q <= left - len_t'(pick);
+        if (pick) begin
+          skip_q <= step;
+        end else if (gap != '0) begin
+          skip_q <= gap - len_t'(1);
+        end
         if (gf_i.hdr.eop) begin
           active_q <= 1'b0;
-          done_q   <= 1'b1;
         end
+      end
+
+      // Pack the selected samples
+      if (pick) begin
+        lane_q <= beat_done ? '0 : lane + 1'b1;
+      end
+      if (last_pick) begin
+        done_q <= 1'b1;
+      end
+
+      // Count the flags of the selected bins
+      if (start) begin
+        count_stream_q <= len_t'(pick && gf_i.stream_invalid);
+        count_edge_q <= len_t'(pick && gf_i.edge_invalid);
+        count_faded_q <= len_t'(pick && gf_i.faded);
+        count_ovr_q <= len_t'(pick && gf_i.ovr);
+      end else if (pick) begin
+        count_stream_q <= count_stream_q + len_t'(gf_i.stream_invalid);
+        count_edge_q <= count_edge_q + len_t'(gf_i.edge_invalid);
+        count_faded_q <= count_faded_q + len_t'(gf_i.faded);
+        count_ovr_q <= count_ovr_q + len_t'(gf_i.ovr);
       end
 
       // Hold the complete beat or owe the older one
@@ -276,11 +318,6 @@ module jd_trace_packer (
 
       // One host-loss strobe per owed sample
       strobes_q <= strobes_q + (owe ? StrobeWidth'(Lanes) : '0) - StrobeWidth'(strobes_q != '0);
-
-      // Take the pulse counts
-      if (counts_take) begin
-        counts_ready_q <= 1'b1;
-      end
 
       // Track descriptor freshness for the assertions
       if (launch_desc_i.valid) begin
@@ -300,15 +337,13 @@ module jd_trace_packer (
     if (start) begin
       header_q[0] <= header0;
       header_q[1] <= header1;
+      header_q[2] <= header2;
     end
-    if (take) begin
+    if (pick) begin
       pack_q <= pack_next;
     end
     if (beat_done) begin
       hold_q <= beat_new;
-    end
-    if (counts_take) begin
-      counts_q <= pulse_counts_i;
     end
   end
 
@@ -324,10 +359,10 @@ module jd_trace_packer (
     trailer_beat.data = {
       TrailerMark,
       lost_q,
-      FieldWidth'(counts_q.ovr),
-      FieldWidth'(counts_q.faded),
-      FieldWidth'(counts_q.edge_invalid),
-      FieldWidth'(counts_q.stream_invalid)
+      FieldWidth'(count_ovr_q),
+      FieldWidth'(count_faded_q),
+      FieldWidth'(count_edge_q),
+      FieldWidth'(count_stream_q)
     };
     trailer_beat.keep = '1;
     trailer_beat.last = 1'b1;
@@ -438,52 +473,74 @@ module jd_trace_packer (
   logic unused_fields;
 
   assign unused_fields = ^{
-    gf_i.stream_invalid,
-    gf_i.edge_invalid,
-    gf_i.faded,
-    gf_i.ovr,
-    gf_i.hdr.bin,
     ring_entry.valid,
     ring_entry.seq,
     launch_entry.valid,
     launch_entry.ring_idx,
-    counts_q.valid,
-    counts_q.ring_idx,
     ram_rdata[FifoWidth-1:$bits(
       beat_t
   )]};
 
   // Assertions
   logic frame_open_q;
+  logic whole_q;
+  len_t next_bin_q;
+  len_t stride_q;
+  len_t expected_bin;
+  logic whole_window;
   logic counts_due;
+  logic counts_equal;
 
-  assign counts_due = pulse_counts_i.valid && open_q && done_q && !counts_ready_q;
+  assign expected_bin = gf_i.hdr.sop ? ring_entry.cfg.trace_start : next_bin_q;
+  assign whole_window = ring_entry.cfg.trace_start == '0 && ring_entry.cfg.trace_stride == len_t'(1)
+      && ring_entry.cfg.trace_count == ring_entry.cfg.win_length;
+  assign counts_due = pulse_counts_i.valid && whole_q && pulse_counts_i.ring_idx == trace_idx_q;
+  assign counts_equal = count_stream_q == pulse_counts_i.stream_invalid
+      && count_edge_q == pulse_counts_i.edge_invalid && count_faded_q == pulse_counts_i.faded
+      && count_ovr_q == pulse_counts_i.ovr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_open_q <= 1'b0;
-    end else if (write_sel == WR_HEADER && !header_next_q) begin
-      frame_open_q <= 1'b1;
-    end else if (write_trailer) begin
-      frame_open_q <= 1'b0;
+      whole_q <= 1'b0;
+      next_bin_q <= '0;
+      stride_q <= '0;
+    end else begin
+      if (write_sel == WR_HEADER && header_next_q == '0) begin
+        frame_open_q <= 1'b1;
+      end else if (write_trailer) begin
+        frame_open_q <= 1'b0;
+      end
+      if (start) begin
+        whole_q  <= whole_window;
+        stride_q <= ring_entry.cfg.trace_stride;
+      end else if (counts_due) begin
+        whole_q <= 1'b0;
+      end
+      if (start && !pick) begin
+        next_bin_q <= ring_entry.cfg.trace_start;
+      end else if (pick) begin
+        next_bin_q <= expected_bin + (gf_i.hdr.sop ? ring_entry.cfg.trace_stride : stride_q);
+      end
     end
   end
 
   `JD_TP_ASSERT(a_axis_hold, axis_o.valid && !axis_ready_i |=> axis_o.valid)
   `JD_TP_ASSERT(a_axis_stable, axis_o.valid && !axis_ready_i |=> $stable(axis_o.data) && $stable
                                (axis_o.keep) && $stable(axis_o.last))
-  `JD_TP_ASSERT(a_closed_before_header, write_sel == WR_HEADER && !header_next_q |-> !frame_open_q)
+  `JD_TP_ASSERT(a_closed_before_header,
+                write_sel == WR_HEADER && header_next_q == '0 |-> !frame_open_q)
   `JD_TP_ASSERT(a_trailer_in_frame, write_trailer |-> frame_open_q)
   `JD_TP_ASSERT(a_fifo_write_room, write_any |-> used_q < FifoFull)
   `JD_TP_ASSERT(a_fifo_read_data, read_issue |-> used_q != '0)
   `JD_TP_ASSERT(a_out_no_overflow, read_pending_q |-> push_slot < OutFull)
   `JD_TP_ASSERT(a_bin_slot, gf_i.hdr.valid |=> !gf_i.hdr.valid)
   `JD_TP_ASSERT(a_pulse_complete, sop_in |-> !active_q)
-  `JD_TP_ASSERT(
-      a_sample_count,
-      take && gf_i.hdr.eop |-> sample_count_q + len_t'(1) == ring_i[trace_idx_q].cfg.win_length)
-  `JD_TP_ASSERT(a_counts_follow, take && gf_i.hdr.eop |=> counts_take)
-  `JD_TP_ASSERT(a_counts_match, counts_due |-> pulse_counts_i.ring_idx == trace_idx_q)
+  `JD_TP_ASSERT(a_selection_legal,
+                start |-> ring_entry.cfg.trace_count != '0 && ring_entry.cfg.trace_stride != '0)
+  `JD_TP_ASSERT(a_selected_bin, pick |-> len_t'(gf_i.hdr.bin) == expected_bin)
+  `JD_TP_ASSERT(a_trace_complete, take && gf_i.hdr.eop |-> last_pick || done_q)
+  `JD_TP_ASSERT(a_whole_window_counts, counts_due |-> counts_equal)
   `JD_TP_ASSERT(a_descriptors_fresh,
                 start |-> launch_fresh_q[gf_i.hdr.ring_idx] && align_fresh_q[gf_i.hdr.ring_idx])
   `JD_TP_ASSERT(a_strobe_backlog, strobes_q < StrobeWidth'(2 * Lanes))

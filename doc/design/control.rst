@@ -12,18 +12,18 @@ Module               Contents
 jd_control           APB front end, register storage, command pulses, interrupt status and ``irq_o``
 jd_ctrl_ring         Configuration ring, APPLY and ARM sequencing, APPLY_STATUS
 jd_ctrl_check        Three-stage check pipeline on the shadow set
-jd_ctrl_counters     Eighteen 32-bit saturating event counters
+jd_ctrl_counters     Twenty-two 32-bit saturating event counters
 jd_ctrl_pkg          Register addresses, reset values, writable masks, limits, counter and interrupt indices
 ===================  ==================================================================================
 
-The plain read-write registers (46 of them) are one array of 32-bit words, described by a table in jd_ctrl_pkg that gives each register's address, writable bits, reset value and whether it belongs to the shadow set. Bits outside the writable mask are never stored, so they read as 0 and cost no flip-flops after synthesis. The shadow set is assembled from this array into a ``cfg_t`` that feeds both the check pipeline and the ring.
+The plain read-write registers (48 of them) are one array of 32-bit words, described by a table in jd_ctrl_pkg that gives each register's address, writable bits, reset value and whether it belongs to the shadow set. Bits outside the writable mask are never stored, so they read as 0 and cost no flip-flops after synthesis. The shadow set is assembled from this array into a ``cfg_t`` that feeds both the check pipeline and the ring.
 
 APB front end
 -------------
 
 Every transfer takes exactly two cycles, a setup cycle and an access cycle, with ``pready_o`` high. In the setup cycle the unit decodes ``paddr_i`` into one-hot hit vectors (one bit per register and per counter), forms the read data with an AND-OR tree and decides PSLVERR and whether a write is allowed. No address compare depends on another, so the decode is a single compare followed by the tree. The read data, PSLVERR and the write decision are registered, so ``pslverr_o`` comes straight from a flip-flop in the access cycle. A write takes effect at the end of the access cycle, using the decision registered in the setup cycle and the data and strobes present in the access cycle.
 
-Counters are the exception on the read side. The setup cycle registers only the one-hot counter select, and in the access cycle ``prdata_o`` is the OR of the registered read data and the selected counter register. This keeps the counters' 32-bit incrementers out of the setup path, and it costs one AND-OR level of 18 inputs between flip-flops and ``prdata_o``.
+Counters are the exception on the read side. The setup cycle registers only the one-hot counter select, and in the access cycle ``prdata_o`` is the OR of the registered read data and the selected counter register. This keeps the counters' 32-bit incrementers out of the setup path, and it costs one AND-OR level of 22 inputs between flip-flops and ``prdata_o``.
 
 ``pready_o`` is low while the unit is in reset. Because the reset leaves the top through a two-stage synchronizer, an access started in the first cycle after ``rst_ni`` rises sees two wait states (measured by ``make run-regs_top``). While ``pready_o`` is low, the decode is repeated every cycle, so the access completes with the correct data once the unit leaves reset.
 
@@ -33,7 +33,7 @@ Read values follow these rules.
 * A read of TIME_SEC_LO returns the seconds of the setup cycle and latches TIME_SEC_HI, TIME_NS and TIME_FRAC from the same cycle. REF_TS_SEC_LO latches the REF_TS registers in the same way.
 * STATUS, IRQ_STATUS and the unit status inputs are sampled in the setup cycle.
 
-A CMD write is refused as a whole when any of its command bits is refused (ARM while disabled, armed or arming, STEP while STEP_BUSY is 1). The time base raises its busy flag one cycle after it takes a step, so STATUS.STEP_BUSY is the OR of that flag and the unit's own step pulse. Without the pulse term, a second CMD.STEP right behind the first would see STEP_BUSY at 0 in its setup cycle, be answered without PSLVERR and then be ignored by the time base. Command and W1C bits act only in byte lanes whose ``pstrb_i`` bit is set. A counter is cleared by any write, whatever the strobes. A coefficient written through COEF_DATA is taken from ``pwdata_i[15:0]`` whatever the strobes.
+A CMD write is refused as a whole when any of its command bits is refused (ARM while disabled, armed or arming, STEP while STEP_BUSY is 1). Writes to ADDEND_NS, ADDEND_FRAC, SER_LATENCY and DES_LATENCY are refused under the same armed-or-arming term that refuses a second ARM (``sched_status_i.armed``, the ring's ARM decision and the wait for the scheduler's answer), because the scheduler's countdown and launch lead are derived from them while it is armed. The term is continuous from the ARM's access cycle until the scheduler is disarmed or refuses the arm. The time base raises its busy flag one cycle after it takes a step, so STATUS.STEP_BUSY is the OR of that flag and the unit's own step pulse. Without the pulse term, a second CMD.STEP right behind the first would see STEP_BUSY at 0 in its setup cycle, be answered without PSLVERR and then be ignored by the time base. Command and W1C bits act only in byte lanes whose ``pstrb_i`` bit is set. A counter is cleared by any write, whatever the strobes. A coefficient written through COEF_DATA is taken from ``pwdata_i[15:0]`` whatever the strobes.
 
 Check pipeline
 --------------
@@ -125,18 +125,18 @@ A pulse whose window opens in cycle c_0 loads its taps from c_0 + 48 to c_0 + 60
 Assertions
 ----------
 
-The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, every ring entry that is not a copy passed its checks, ``sched_cmd_o.arm`` is only sent while enabled, the scheduler answers an arm within 16 cycles, STATUS.IDLE rises only with a full idle count and only after a cycle with ENABLE low, it is 1 after every cycle with ENABLE low outside a drain, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
+The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, no addend or latency write takes effect while the scheduler is armed, every ring entry that is not a copy passed its checks, ``sched_cmd_o.arm`` is only sent while enabled, the scheduler answers an arm within 16 cycles, STATUS.IDLE rises only with a full idle count and only after a cycle with ENABLE low, it is 1 after every cycle with ENABLE low outside a drain, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
 
 Verification
 ------------
 
-Two runs cover the unit. ``regs_top`` drives only the ports of jd_top. It reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, a read in the first cycle after reset, and a STATUS read whose setup cycle is the first ready cycle after reset, which must return IDLE = 1. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM or a launch, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It also checks every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a counter read right behind its clear with events in the clear's access cycle and in both cycles of the read, reads of other registers right behind a counter read, a train of 100,000 events, saturation with an event in the setup cycle of the read, the command pulses, the coefficient port and the time latch. Its scheduler model answers an arm ten cycles after the command and ignores an arm in that time, and its time base model stays busy for 63 cycles after a step, as the timing section of the interface specification gives for the real units. With these it checks a second ARM while the scheduler arms, two CMD.STEP writes back to back, and STEP_BUSY present only in the setup cycle or only in the access cycle. It measures the cycles from the last busy cycle of each unit, and from an ENABLE clear, to the rise of ``irq_o`` for IRQ IDLE, including a restart by the packer within the hold and one by the capture in the last cycle of the hold. It checks coefficient writes into the sets of the launched and the next pulse across an MF_SET change, with the write's setup cycle in the launch cycle and in the cycle after it, after an ARM, and with ENABLE clear. During a drain that starts right after a launch it checks that both sets are refused, including a write whose setup cycle is the last cycle before STATUS.IDLE rises, and that a write whose setup cycle is the cycle in which IDLE rises is taken. It reads STATUS in each of the first four ready cycles after a reset with all three units reporting busy. It applies the reset set, the same set with one nanosecond less, windows at and around the one-bin margin, and twelve trace selections with large counts and strides around the bound, each with the expected reason bits written into the test. ``regs_top`` checks through the top level that STATUS.IDLE is still 0 twenty cycles before the end of the hold and 1 after it.
+Two runs cover the unit. ``regs_top`` drives only the ports of jd_top. It compares the C header with the register tables of the interface specification (offset, access type and reset value of every register, and the bit of every interrupt, in both directions) and its trace magic, version and invalid code with the RTL package, reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, a read in the first cycle after reset, and a STATUS read whose setup cycle is the first ready cycle after reset, which must return IDLE = 1. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM or a launch, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It also checks that every counter and every interrupt bit has an event source in the bench, every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a counter read right behind its clear with events in the clear's access cycle and in both cycles of the read, reads of other registers right behind a counter read, a train of 100,000 events, saturation with an event in the setup cycle of the read, the command pulses, the coefficient port and the time latch. Its scheduler model answers an arm ten cycles after the command and ignores an arm in that time, and its time base model stays busy for 63 cycles after a step, as the timing section of the interface specification gives for the real units. With these it checks a second ARM while the scheduler arms, writes to each of ADDEND_NS, ADDEND_FRAC, SER_LATENCY and DES_LATENCY right behind an ARM, while armed, right behind a DISARM (judged by STATUS.ARMED in the write's setup cycle), after the disarm and during an ARM that the scheduler refuses, two CMD.STEP writes back to back, STEP_BUSY present only in the setup cycle, and busy rising in the access cycle, where the request must be held until the time base is free and then taken once. It measures the cycles from the last busy cycle of each unit, and from an ENABLE clear, to the rise of ``irq_o`` for IRQ IDLE, including a restart by the packer within the hold and one by the capture in the last cycle of the hold. It checks coefficient writes into the sets of the launched and the next pulse across an MF_SET change, with the write's setup cycle in the launch cycle and in the cycle after it, after an ARM, and with ENABLE clear. During a drain that starts right after a launch it checks that both sets are refused, including a write whose setup cycle is the last cycle before STATUS.IDLE rises, and that a write whose setup cycle is the cycle in which IDLE rises is taken. It reads STATUS in each of the first four ready cycles after a reset with all three units reporting busy. It applies the reset set, the same set with one nanosecond less, windows at and around the one-bin margin, and twelve trace selections with large counts and strides around the bound, each with the expected reason bits written into the test. ``regs_top`` checks through the top level that STATUS.IDLE is still 0 twenty cycles before the end of the hold and 1 after it.
 
 ==========  =========================  ==================================================
 Run         Command                    Result
 ==========  =========================  ==================================================
-regs_top    ``make run-regs_top``      PASS, 4,088 checks, two wait states on the first access after reset
-regs_unit   ``make run-regs_unit``     PASS, 8,362 checks, 22 random sets accepted and 98 rejected
+regs_top    ``make run-regs_top``      PASS, 4,148 checks, two wait states on the first access after reset
+regs_unit   ``make run-regs_unit``     PASS, 8,772 checks, 22 random sets accepted and 98 rejected
 ==========  =========================  ==================================================
 
 Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench, because a train of 2^32 events does not fit in a test run. The top-level run cannot raise events through the ports while the other units are idle, so it checks counters only for their reset value and clearing.

@@ -18,6 +18,7 @@ HP_K        0, 4-16   High-pass leak exponent k, 0 bypasses the high-pass
 OUT_MODE    0-2       0 phase, 1 strain rate, 2 raw differential phase
 AVG_LOG2    0-4       Moving average over N = 2^AVG_LOG2 bins
 OUT_SHIFT   0-31      Right shift of the result
+TRACE_*     see text  Trace selection: start bin, count and stride
 hp_reset    0, 1      The pulse restarts the high-pass state from 0
 reinit      0, 1      The pulse is reinitialized (reported in the header only)
 ==========  ========  ==============================================================
@@ -59,7 +60,7 @@ The high-pass state y is a signed 30-bit value in units of 2^-8 phase LSB (2π =
 
 ``sat30`` clips to -2^29 to 2^29 - 1. The leak is rounded to nearest with ties toward plus infinity. Note that a quiet bin therefore keeps a residue y with -2^(k-1) ≤ y < 2^(k-1), which is at most 2^(k-9) phase LSB.
 
-The record written back for bin b carries the following high-pass state. Every other record field is passed through from the demodulator unchanged.
+The record written back for bin b carries the following high-pass state. Every other record field is passed through from the demodulator unchanged, except that bins 0 to 26 of a pulse whose NCO increment differs from the previous pulse's get zero samples, for the reason given in the sample path section under Changing the NCO increment.
 
 ===========================================  ==============================
 Case                                         Written high-pass state
@@ -98,7 +99,7 @@ The mean is not truncated before the shift, so the whole scaling is rounded once
 Flags and counts
 ~~~~~~~~~~~~~~~~
 
-Every bin carries four flags to the packer. The pulse's totals of each flag are the trailer's counts.
+Every bin carries four flags to the packer. The totals of each flag over the bins that a trace carries are the trailer's counts.
 
 ===============  ============================================================  =================
 Flag             Set when                                                      Trailer field
@@ -127,6 +128,21 @@ The new record of bin b therefore reaches the streamer 8 cycles after the demodu
 Trace packer
 ------------
 
+Selection
+~~~~~~~~~
+
+A trace carries the results of the bins b_i = TRACE_START + i·TRACE_STRIDE for i = 0 to TRACE_COUNT - 1, in that order, and the packer drops every other bin of the window. Sample i of the trace is the gauge filter's result for bin b_i, the same value that the bin would give with the whole window selected.
+
+TRACE_STRIDE counts window bins, not averaged outputs. The moving average does not decimate, so with AVG_LOG2 > 0 the sample of bin b_i is the trailing mean over bins b_i - N + 1 to b_i. To get means over disjoint groups of N bins, set TRACE_STRIDE to N and TRACE_START to N - 1 or more. For example, AVG_LOG2 = 2 with TRACE_START = 3 and TRACE_STRIDE = 4 gives the means of bins 0 to 3, 4 to 7 and so on. A selected bin closer than N - 1 to bin 0 gives the invalid code, as it does without selection.
+
+Selection does not depend on OUT_MODE, GAUGE or HP_K. The gauge filter processes every bin of the window whether it is selected or not, so the high-pass state of every bin is updated and written back as usual.
+
+APPLY accepts only selections with TRACE_COUNT ≥ 1, TRACE_STRIDE ≥ 1 and b_(count-1) < WIN_LENGTH, so the last selected bin always arrives before the window ends. The reset values (start 0, count 131,072, stride 1) select the whole of a full-length window. For a shorter window you must lower TRACE_COUNT before the set can pass.
+
+The trailer counts cover only the selected bins. Each count is the number of samples of this trace whose bin carries the flag (stream_invalid, edge_invalid, faded or ovr), so they add up over the trace exactly as the whole-window counts do over the pulse. With the whole window selected they equal the gauge filter's pulse counts. The event counters in the register map count every bin of the window and do not depend on the selection.
+
+Samples are packed eight to a beat in the order of i, as the trace format section gives. The last sample beat holds the remaining TRACE_COUNT mod 8 samples when TRACE_COUNT is not a multiple of 8. Its unused lanes are 0 and their TKEEP bits are clear.
+
 Framing
 ~~~~~~~
 
@@ -141,8 +157,9 @@ Pulse index, time      Launch descriptor of the pulse
 Launch residual        Launch descriptor of the pulse
 Alignment phase        Capture descriptor of the pulse
 Geometry and filter    Ring entry of the pulse, as programmed
-Sample count           WIN_LENGTH of the pulse
-Trailer counts         Pulse counts of the gauge filter, each zero-extended to 24 bits
+Sample count           TRACE_COUNT of the pulse
+Selection              TRACE_START and TRACE_STRIDE of the pulse
+Trailer counts         Flags of the selected bins, each count zero-extended to 24 bits
 Samples lost           Samples of this trace sent as the invalid code because of host loss
 =====================  ====================================================================
 
@@ -156,19 +173,19 @@ The FIFO holds 256 beats in an SRAM, and four more beats sit in the output regis
 Start and skip
 ~~~~~~~~~~~~~~
 
-A trace is considered at the cycle its first bin reaches the packer. It starts when both hold at that cycle:
+A trace is considered at the cycle the window's first bin (bin 0) reaches the packer, whatever TRACE_START holds. It starts when both hold at that cycle:
 
 #. No trace is open. A trace is open from its start until its trailer is queued, and a trailer queued in the same cycle counts as queued.
-#. The SRAM has at least two free entries after any beat queued in that cycle.
+#. The SRAM has at least three free entries after any beat queued in that cycle.
 
-A trace that starts queues its two header beats in the next two cycles. A trace that cannot start is skipped. None of its beats are sent, ``trace_skipped`` pulses once, and its bins and pulse counts are ignored.
+A trace that starts queues its three header beats in the next three cycles. A trace that cannot start is skipped. None of its beats are sent, ``trace_skipped`` pulses once, and its bins and pulse counts are ignored.
 
 Owed samples
 ~~~~~~~~~~~~
 
-Samples are packed eight to a beat, and a beat is complete at its eighth sample or at the pulse's last bin. A complete beat waits in one holding register until it can be queued. It is queued as soon as the SRAM has a free entry and no header beat and no owed beat of the trace is waiting. If it is still waiting when the trace's next beat is complete, its samples are lost and owed, and the new beat takes the holding register. The last beat of a trace is never owed, because no later beat can push it out.
+Samples are packed eight to a beat, and a beat is complete at its eighth sample or at the trace's last selected sample. A complete beat waits in one holding register until it can be queued. It is queued as soon as the SRAM has a free entry and no header beat and no owed beat of the trace is waiting. If it is still waiting when the trace's next beat is complete, its samples are lost and owed, and the new beat takes the holding register. The last beat of a trace is never owed, because no later beat can push it out.
 
-Owed beats are queued in order as soon as the SRAM has a free entry, ahead of the holding register. An owed beat is therefore always a full beat of eight invalid codes. Each owed sample pulses ``host_lost`` once, at most one pulse per cycle, and is counted in the trailer. The trailer is queued after the trace's last sample beat and every owed beat, once the pulse counts have arrived.
+Owed beats are queued in order as soon as the SRAM has a free entry, ahead of the holding register. An owed beat is therefore always a full beat of eight invalid codes. Each owed sample pulses ``host_lost`` once, at most one pulse per cycle, and is counted in the trailer. The trailer is queued after the trace's last sample beat and every owed beat. This can happen before the window ends, because the packer ignores the bins after the last selected one.
 
 Because the loss is decided per beat, you can check a trace under backpressure without a cycle-accurate model. Every sample beat holds either the gauge filter's values or, when it was owed, eight invalid codes. The trailer's lost count is eight times the number of owed beats, so it is at least the number of samples that differ from the gauge filter's values.
 

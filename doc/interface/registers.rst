@@ -25,6 +25,7 @@ PSLVERR is asserted, and a write has no effect, in these cases:
 * a write to a shadow configuration register (0x040 to 0x07C) while APPLY is pending,
 * a write to COEF_DATA while APPLY is pending, or while ENABLE is 1 or STATUS.IDLE is 0 and COEF_ADDR's set is the set of the most recently launched pulse or of the next pulse (see `ADC capture and matched filter`_),
 * CMD.STEP while STATUS.STEP_BUSY is 1,
+* a write to ADDEND_NS, ADDEND_FRAC, SER_LATENCY or DES_LATENCY while STATUS.ARMED is 1 or an ARM is in progress (the same condition that refuses a second ARM), because the scheduler's countdown and launch lead are derived from them,
 * CMD.ARM while ENABLE is 0, while the scheduler is armed, or while an earlier ARM is still in progress, that is, not yet answered by STATUS.ARMED or IRQ ARM_REFUSED (see `APPLY and arming`_). The refusal is also reported through IRQ ARM_REFUSED.
 
 A CMD write of which one bit is refused is refused as a whole. Every refusal is decided in the setup cycle of the transfer, from the registers and the status as they stand in that cycle, and a condition that arises only in the access cycle does not refuse the write.
@@ -111,7 +112,7 @@ Address  Name            Type    Reset        Fields
 0x07C    GATE_BINS       RW      43           [9:0] launch gate width in serializer bins, 43 to 854
 =======  ==============  ======  ===========  ==============================================================
 
-OUT_MODE is 0 for phase, 1 for strain rate and 2 for raw differential phase. The trace selection fields are checked and travel with every pulse, and a trace carries every bin of the window in this release.
+OUT_MODE is 0 for phase, 1 for strain rate and 2 for raw differential phase. The trace selection fields travel with every pulse. A trace carries TRACE_COUNT samples from bin TRACE_START in steps of TRACE_STRIDE bins, as the gauge filter and trace packer section describes.
 
 Scheduler and time base
 -----------------------
@@ -150,23 +151,23 @@ Address  Name            Type    Reset        Fields
 0x104    DAC_WORD        RW      0x80000      [19:0] DAC word. A write sends it when DAC_MANUAL is 1.
 0x108    DAC_DIV         RW      0x4          [7:0] DAC serial clock divider
 0x10C    GLITCH_MIN      RW      0x8          [7:0] minimum reference pulse width in serializer bins
-0x110    ACCEPT_WIN      RW      1000         [15:0] acceptance window half-width in ns
+0x110    ACCEPT_WIN      RW      1000         [15:0] acceptance window half-width in ns, used once locked
 0x114    SERVO_KP        RW      0x0          [15:0] proportional gain
 0x118    SERVO_KI        RW      0x0          [15:0] integral gain
-0x11C    LOCK_THRESH     RW      0x0          [15:0] lock threshold on the phase error
+0x11C    LOCK_THRESH     RW      0x0          [15:0] lock threshold on the phase error in 2^-8 ns
 0x120    LOCK_COUNT      RW      0x8          [7:0] consecutive intervals under the threshold for lock
 0x124    LOSS_COUNT      RW      0x3          [7:0] consecutive missing intervals for reference loss
 0x128    REF_TS_SEC_LO   RO      0x0          Last reference timestamp, seconds bits 31:0. Reading it latches the four REF_TS registers.
 0x12C    REF_TS_SEC_HI   RO      0x0          [15:0] latched seconds bits 47:32
 0x130    REF_TS_NS       RO      0x0          [29:0] latched nanoseconds
 0x134    REF_TS_FRAC     RO      0x0          [31:0] latched fraction
-0x138    PHASE_ERR       RO      0x0          Signed phase error of the last interval
-0x13C    DAC_AVG         RO      0x0          [19:0] averaged DAC word
+0x138    PHASE_ERR       RO      0x0          Signed phase error of the last timestamp used by the loop, 2^-16 ns, saturated
+0x13C    DAC_AVG         RO      0x0          [19:0] averaged DAC word, held in holdover
 0x140    SERVO_SHIFT     RW      0x40000      [4:0] KP_SHIFT, [12:8] KI_SHIFT, [19:16] AVG_LOG2
 0x144    SERVO_FREQ      RW      0x0          [15:0] FREQ_GAIN, [20:16] FREQ_SHIFT
 =======  ==============  ======  ===========  ==============================================================
 
-The loop fields (LOOP_EN, gains, thresholds, counts) are stored and read back. The loop itself is not part of this release, so they have no effect yet.
+The loop runs while LOOP_EN is 1 and DAC_MANUAL is 0. SERVO_SHIFT holds the right shifts of the proportional term (KP_SHIFT, 0 to 31) and the integral term (KI_SHIFT, 0 to 31), and the weight 2^-AVG_LOG2 (AVG_LOG2 0 to 15) of each new word in the DAC average. SERVO_FREQ holds the gain FREQ_GAIN and right shift FREQ_SHIFT that turn the frequency error measured during acquisition into a DAC correction, so software folds the reference interval and the VCXO slope into them and the block needs no divider. The arithmetic, the states and recommended settings for a 1 ms and a 1 s interval are given in the PPS servo section.
 
 ADC capture and matched filter
 ------------------------------

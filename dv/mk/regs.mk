@@ -4,7 +4,7 @@ regs_TOP := tb_regs
 
 RUNS += regs_top
 regs_top_BUILD := regs
-regs_top_ARGS := +seed=3
+regs_top_ARGS := +seed=3 +regs_doc=doc/interface/registers.rst
 regs_top_XFAIL :=
 regs_top_POST :=
 

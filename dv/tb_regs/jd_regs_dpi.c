@@ -1,6 +1,7 @@
 /* Register header access for the register test */
 
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "../../sw/jd_regs.h"
@@ -85,6 +86,8 @@ static const reg_entry_t regs[] = {
     RO(REF_TS_FRAC, 0u),
     RO(PHASE_ERR, 0u),
     RO(DAC_AVG, 0u),
+    RW(SERVO_SHIFT),
+    RW(SERVO_FREQ),
     RW(TRIM_X_OFFSET),
     RW(TRIM_X_GAIN),
     RW(TRIM_Y_OFFSET),
@@ -112,6 +115,10 @@ static const reg_entry_t regs[] = {
     CNT(CNT_DOUBLED),
     CNT(CNT_MISSING),
     CNT(CNT_OUTSIDE),
+    CNT(CNT_LOCK_GAINED),
+    CNT(CNT_LOCK_LOST),
+    CNT(CNT_REF_RETURN),
+    CNT(CNT_WIN_OVERLAP),
 };
 
 #define NAMED(n) {#n, n}
@@ -138,13 +145,15 @@ static const const_entry_t consts[] = {
     NAMED(JD_IRQ_OVERRANGE), NAMED(JD_IRQ_REF_LOSS), NAMED(JD_IRQ_GLITCH),
     NAMED(JD_IRQ_DOUBLED), NAMED(JD_IRQ_MISSING), NAMED(JD_IRQ_OUTSIDE),
     NAMED(JD_IRQ_LOCK_GAINED), NAMED(JD_IRQ_LOCK_LOST), NAMED(JD_IRQ_TP_ERR),
-    NAMED(JD_IRQ_IDLE), NAMED(JD_IRQ_TS_NEW), NAMED(JD_IRQ_ALL), NAMED(JD_DC_CFG_MF_SET),
+    NAMED(JD_IRQ_IDLE), NAMED(JD_IRQ_TS_NEW), NAMED(JD_IRQ_REF_RETURN),
+    NAMED(JD_IRQ_WIN_OVERLAP), NAMED(JD_IRQ_ALL), NAMED(JD_DC_CFG_MF_SET),
     NAMED(JD_FILTER_HP_K_SHIFT), NAMED(JD_FILTER_OUT_MODE_SHIFT), NAMED(JD_FILTER_AVG_LOG2_SHIFT),
     NAMED(JD_FILTER_OUT_SHIFT_SHIFT), NAMED(JD_COEF_ADDR_SET), NAMED(JD_COEF_ADDR_PHASE_SHIFT),
     NAMED(JD_SERVO_CTRL_DAC_MANUAL), NAMED(JD_MIN_PERIOD_NS), NAMED(JD_MAX_WIN_LENGTH),
     NAMED(JD_WIN_LENGTH_STEP), NAMED(JD_MAX_GAUGE), NAMED(JD_MIN_HP_K), NAMED(JD_MAX_HP_K),
     NAMED(JD_MAX_AVG_LOG2), NAMED(JD_MIN_GATE_BINS), NAMED(JD_MAX_GATE_BINS),
     NAMED(JD_CNT_FIRST_OFFSET), NAMED(JD_CNT_COUNT), NAMED(JD_CNT_MAX), NAMED(JD_IDLE_HOLD_CYCLES),
+    NAMED(JD_TRACE_MAGIC), NAMED(JD_TRACE_VERSION), NAMED(JD_TRACE_INVALID_SAMPLE),
 };
 
 static int lookup_errors;
@@ -181,6 +190,108 @@ unsigned jd_const(const char *name) {
 }
 
 int jd_lookup_errors(void) { return lookup_errors; }
+
+/* Access type of a row of the register tables, or -1 when the word is no type */
+static int doc_access(const char *word) {
+  static const char *const names[] = {"RW", "RO", "W1C", "W1S", "CLR", "W"};
+  for (int i = 0; i < 6; i++) {
+    if (strcmp(word, names[i]) == 0) return i;
+  }
+  return -1;
+}
+
+static int doc_error(int line, const char *message, const char *name) {
+  fprintf(stderr, "jd_regs_dpi: register document line %d: %s %s\n", line, message, name);
+  return 1;
+}
+
+/* Compare the register and interrupt tables of the register document with the header. Returns the
+   number of mismatches, or -1 when the document cannot be read. */
+int jd_doc_check(const char *path) {
+  FILE *doc = fopen(path, "r");
+  char text[512];
+  int count = jd_reg_count();
+  int seen[sizeof(regs) / sizeof(regs[0])] = {0};
+  unsigned irq_bits = 0;
+  int irq_rows = 0;
+  int rows = 0;
+  int mismatches = 0;
+  int line = 0;
+  if (doc == NULL) {
+    fprintf(stderr, "jd_regs_dpi: cannot open %s\n", path);
+    return -1;
+  }
+  while (fgets(text, sizeof(text), doc) != NULL) {
+    unsigned offset, bit;
+    char name[64], word[64], reset[64];
+    int fields;
+    line++;
+
+    /* Register rows: address, name, then type and reset, or the count text of a counter */
+    if (sscanf(text, "0x%x %63s %63s %63s", &offset, name, word, reset) >= 3) {
+      int access = doc_access(word);
+      int found = -1;
+      rows++;
+      if (access < 0) access = ACC_CLR;
+      for (int i = 0; i < count; i++) {
+        if (strcmp(regs[i].name, name) == 0) found = i;
+      }
+      if (found < 0) {
+        mismatches += doc_error(line, "register missing from the header:", name);
+        continue;
+      }
+      seen[found]++;
+      if (regs[found].offset != offset) mismatches += doc_error(line, "offset differs for", name);
+      if (access == ACC_RO && regs[found].access == ACC_LIVE) access = ACC_LIVE;
+      if (regs[found].access != access) mismatches += doc_error(line, "access type differs for", name);
+      if (access != ACC_CLR && access != ACC_W && strcmp(reset, "see") != 0 &&
+          strcmp(reset, "n/a") != 0) {
+        char *end;
+        unsigned long value = strtoul(reset, &end, 0);
+        if (*end != '\0') {
+          mismatches += doc_error(line, "reset value not parsed for", name);
+        } else if (access != ACC_LIVE && value != regs[found].reset) {
+          mismatches += doc_error(line, "reset value differs for", name);
+        }
+      }
+      continue;
+    }
+
+    /* Interrupt rows: bit, name and the setting event */
+    fields = sscanf(text, "%u %63s %63s", &bit, name, word);
+    if (fields == 3 && bit < 32 && text[0] >= '0' && text[0] <= '9') {
+      char constant[80];
+      int found = 0;
+      snprintf(constant, sizeof(constant), "JD_IRQ_%s", name);
+      for (size_t i = 0; i < sizeof(consts) / sizeof(consts[0]); i++) {
+        if (strcmp(consts[i].name, constant) == 0) {
+          found = 1;
+          if (consts[i].value != (1u << bit)) mismatches += doc_error(line, "bit differs for", constant);
+        }
+      }
+      if (!found) mismatches += doc_error(line, "interrupt missing from the header:", constant);
+      irq_bits |= 1u << bit;
+      irq_rows++;
+    }
+  }
+  fclose(doc);
+  for (int i = 0; i < count; i++) {
+    if (seen[i] != 1) {
+      fprintf(stderr, "jd_regs_dpi: %s appears %d times in the register document\n", regs[i].name,
+              seen[i]);
+      mismatches++;
+    }
+  }
+  if (irq_bits != JD_IRQ_ALL) {
+    fprintf(stderr, "jd_regs_dpi: interrupt bits 0x%08x in the document, JD_IRQ_ALL 0x%08x\n",
+            irq_bits, JD_IRQ_ALL);
+    mismatches++;
+  }
+  printf("jd_regs_dpi: %d register rows and %d interrupt rows compared with the header\n", rows,
+         irq_rows);
+  if (rows == 0 || irq_rows == 0) return -1;
+  return mismatches;
+}
 
 #ifdef __cplusplus
 }

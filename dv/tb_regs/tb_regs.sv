@@ -100,6 +100,25 @@ module tb_regs;
   `include "tb_regs_checks.svh"
   `include "tb_regs_top.svh"
 
+  // Compare the header with the register document
+  task automatic check_doc();
+    string path;
+    int mismatches;
+    $display("tb_regs: header against the register document");
+    if (!$value$plusargs("regs_doc=%s", path)) begin
+      fail("no register document given (+regs_doc)");
+      return;
+    end
+    check_eq("trace magic in the header", jd_const("JD_TRACE_MAGIC"), 32'(TraceMagic));
+    check_eq("trace version in the header", jd_const("JD_TRACE_VERSION"), 32'(TraceVersion));
+    check_eq("invalid sample code in the header", jd_const("JD_TRACE_INVALID_SAMPLE"),
+             32'(unsigned'(InvalidCode)));
+    mismatches = jd_doc_check(path);
+    checks++;
+    if (mismatches < 0) fail($sformatf("register document %s not read", path));
+    else if (mismatches > 0) fail($sformatf("%0d header mismatches with %s", mismatches, path));
+  endtask
+
   // Run the test
   initial begin
     int unsigned seed;
@@ -107,6 +126,7 @@ module tb_regs;
     void'($urandom(seed));
     $display("tb_regs: seed %0d, %0d registers in the header", seed, jd_reg_count());
     run_top();
+    check_doc();
     if (jd_lookup_errors() != 0) fail("header lookups failed");
     $display("tb_regs: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");

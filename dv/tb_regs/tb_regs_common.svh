@@ -13,6 +13,7 @@ import "DPI-C" function void jd_reg_info(
 import "DPI-C" function int unsigned jd_reg(input string name);
 import "DPI-C" function int unsigned jd_const(input string name);
 import "DPI-C" function int jd_lookup_errors();
+import "DPI-C" function int jd_doc_check(input string path);
 
 localparam int AccRw = 0;
 localparam int AccRo = 1;

@@ -58,7 +58,7 @@ always @(posedge clk) begin
     sched_status.armed <= 1'b0;
     arm_countdown <= 0;
   end
-  if (rst_n && sw_step.valid) begin
+  if (rst_n && sw_step.valid && !step_busy) begin
     step_pulses++;
     last_step = sw_step;
   end
@@ -472,13 +472,114 @@ task automatic unit_arm();
   wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
 endtask
 
+// Time base rates and latencies, refused from ARM until the scheduler is disarmed
+string timing_regs[4] = '{"ADDEND_NS", "ADDEND_FRAC", "SER_LATENCY", "DES_LATENCY"};
+
+function automatic logic [31:0] mask_of(string name);
+  int unsigned offset, mask, reset;
+  int access;
+  for (int i = 0; i < jd_reg_count(); i++) begin
+    if (jd_reg_name(i) == name) begin
+      jd_reg_info(i, offset, mask, reset, access);
+      return mask;
+    end
+  end
+  fail($sformatf("no mask for %s", name));
+  return '0;
+endfunction
+
+// Write a new value to one register and check the answer against the expected refusal
+task automatic timing_write(string what, string name, bit refused);
+  logic [31:0] old_value, read_back, value;
+  bit err;
+  rd(name, old_value);
+  value = (old_value + 32'h1) & mask_of(name);
+  apb_write(12'(jd_reg(name)), value, err);
+  check_eq($sformatf("%s: %s PSLVERR", what, name), 32'(err), 32'(refused));
+  rd(name, read_back);
+  check_eq($sformatf("%s: %s read back", what, name), read_back, refused ? old_value : value);
+endtask
+
+task automatic unit_timing_frozen();
+  logic [31:0] data;
+  bit err;
+  logic armed_at_setup;
+  $display("tb_regs: addend and latency writes refused while armed or arming");
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  rd("STATUS", data);
+  check_eq("disarmed old_value the addend checks", data & jd_const("JD_STATUS_ARMED"), 0);
+
+  // Accept every write while disarmed
+  foreach (timing_regs[i]) timing_write("disarmed", timing_regs[i], 1'b0);
+
+  foreach (timing_regs[i]) begin
+    logic [31:0] old_value;
+
+    // Refuse a write right behind the ARM, while the scheduler is still arming
+    rd(timing_regs[i], old_value);
+    wr("CMD", jd_const("JD_CMD_ARM"));
+    apb_write(12'(jd_reg(timing_regs[i])), (old_value + 32'h1) & mask_of(timing_regs[i]), err);
+    check_true($sformatf("%s right behind ARM gave no PSLVERR", timing_regs[i]), err);
+    check_true("scheduler model still arming", sched_status.armed === 1'b0);
+    wait_cycles(14);
+    seq_expected++;
+    expect_reg(timing_regs[i], old_value);
+
+    // Refuse every one of them while armed, and leave other time base registers writable
+    rd("STATUS", data);
+    check_eq("armed for the addend checks", data & jd_const("JD_STATUS_ARMED"),
+             jd_const("JD_STATUS_ARMED"));
+    foreach (timing_regs[j]) timing_write("armed", timing_regs[j], 1'b1);
+    timing_write("armed", "PPS_WIDTH", 1'b0);
+
+    // Judge a write right behind DISARM by STATUS.ARMED in its setup cycle
+    rd(timing_regs[i], old_value);
+    fork
+      begin
+        bit e;
+        wr("CMD", jd_const("JD_CMD_DISARM"));
+        apb_write(12'(jd_reg(timing_regs[i])), (old_value + 32'h2) & mask_of(timing_regs[i]), e);
+        err = e;
+      end
+      begin
+        @access_ev;
+        @setup_ev;
+        armed_at_setup = sched_status.armed;
+      end
+    join
+    check_eq($sformatf("%s right behind DISARM", timing_regs[i]), 32'(err),
+             32'(armed_at_setup));
+    wait_cycles(4);
+    foreach (timing_regs[j]) timing_write("after DISARM", timing_regs[j], 1'b0);
+  end
+
+  // Refuse during an ARM that the scheduler then refuses, and accept once it has answered
+  refuse_next_arm = 1'b1;
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  timing_write("during a refused ARM", "ADDEND_FRAC", 1'b1);
+  wait_cycles(14);
+  seq_expected++;
+  rd("APPLY_STATUS", data);
+  check_eq("scheduler refused the ARM", data & 32'h300, jd_const("JD_APPLY_STATUS_ARM_REFUSED"));
+  foreach (timing_regs[j]) timing_write("after a refused ARM", timing_regs[j], 1'b0);
+
+  // Leave the reset rates for the later checks
+  wr("ADDEND_NS", reset_of("ADDEND_NS"));
+  wr("ADDEND_FRAC", reset_of("ADDEND_FRAC"));
+  wr("SER_LATENCY", reset_of("SER_LATENCY"));
+  wr("DES_LATENCY", reset_of("DES_LATENCY"));
+  wr("PPS_WIDTH", reset_of("PPS_WIDTH"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+endtask
+
 // One event source: its counter, if any, and its interrupt bit, if any
 typedef struct {
   string counter;
   string irq;
 } source_t;
 
-source_t sources[24] = '{
+source_t sources[26] = '{
   '{"CNT_LATE", "JD_IRQ_LATE"},
   '{"CNT_SKIPPED", "JD_IRQ_SKIPPED"},
   '{"CNT_STALE", "JD_IRQ_STALE"},
@@ -500,9 +601,11 @@ source_t sources[24] = '{
   '{"CNT_MISSING", "JD_IRQ_MISSING"},
   '{"CNT_OUTSIDE", "JD_IRQ_OUTSIDE"},
   '{"CNT_REF_LOSS", "JD_IRQ_REF_LOSS"},
-  '{"", "JD_IRQ_LOCK_GAINED"},
-  '{"", "JD_IRQ_LOCK_LOST"},
-  '{"", "JD_IRQ_TS_NEW"}
+  '{"CNT_LOCK_GAINED", "JD_IRQ_LOCK_GAINED"},
+  '{"CNT_LOCK_LOST", "JD_IRQ_LOCK_LOST"},
+  '{"", "JD_IRQ_TS_NEW"},
+  '{"CNT_REF_RETURN", "JD_IRQ_REF_RETURN"},
+  '{"CNT_WIN_OVERLAP", "JD_IRQ_WIN_OVERLAP"}
 };
 
 // Set or clear one event strobe
@@ -532,6 +635,8 @@ task automatic set_event(int source, logic value);
     21: servo_events.lock_gained = value;
     22: servo_events.lock_lost = value;
     23: servo_events.ts_new = value;
+    24: servo_events.ref_return = value;
+    25: cap_events.win_overlap = value;
     default: fail("no such event source");
   endcase
 endtask
@@ -559,7 +664,27 @@ task automatic unit_counters();
   wr("CTRL", 0);
   wait_idle("before the counter checks");
 
-  for (int s = 0; s < 24; s++) begin
+  // Every counter and every interrupt bit has a source here or in the APPLY and drain checks
+  begin
+    logic [31:0] irq_seen;
+    irq_seen = jd_const("JD_IRQ_APPLIED") | jd_const("JD_IRQ_REJECTED") | jd_const("JD_IRQ_IDLE");
+    for (int s = 0; s < $size(sources); s++) begin
+      if (sources[s].irq != "") irq_seen |= jd_const(sources[s].irq);
+    end
+    check_eq("interrupt bits with a source", irq_seen, irq_all);
+    for (int i = 0; i < jd_const("JD_CNT_COUNT"); i++) begin
+      int found = 0;
+      for (int s = 0; s < $size(sources); s++) begin
+        if (sources[s].counter != ""
+            && jd_reg(sources[s].counter) == jd_const("JD_CNT_FIRST_OFFSET") + 4 * i) begin
+          found++;
+        end
+      end
+      check_eq($sformatf("sources of counter %0d", i), found, 1);
+    end
+  end
+
+  for (int s = 0; s < $size(sources); s++) begin
     clear_counters();
     wr("IRQ_STATUS", irq_all);
     times = $urandom_range(1, 9);
@@ -875,7 +1000,7 @@ task automatic unit_step_busy();
   wait_cycles(2);
   check_eq("no step for busy in the setup cycle", step_pulses, previous);
 
-  // Busy from the access cycle on: accepted and sent, and the time base ignores it
+  // Busy from the access cycle on: accepted, held while the time base is busy, then taken once
   fork
     apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_STEP"), err);
     begin
@@ -884,10 +1009,17 @@ task automatic unit_step_busy();
     end
   join
   check_true("STEP refused for busy seen only in the access cycle", !err);
-  wait_cycles(2);
-  check_eq("step sent for busy from the access cycle", step_pulses, previous + 1);
-  check_true("time base model ignored it", step_busy_left == 0);
+  wait_cycles(4);
+  check_eq("no step taken while the time base is busy", step_pulses, previous);
+  check_true("step request held while the time base is busy", sw_step.valid === 1'b1);
+  rd("STATUS", data);
+  check_eq("STEP_BUSY while the request is held", data & jd_const("JD_STATUS_STEP_BUSY"),
+           jd_const("JD_STATUS_STEP_BUSY"));
   step_busy_forced = 1'b0;
+  wait_cycles(2);
+  check_eq("held step taken once the time base is free", step_pulses, previous + 1);
+  check_true("step request dropped once taken", sw_step.valid === 1'b0);
+  wait_cycles(64);
 endtask
 
 // One coefficient write into a set, refused or taken
@@ -1226,6 +1358,7 @@ task automatic run_unit();
   unit_reset_idle();
   unit_apply();
   unit_arm();
+  unit_timing_frozen();
   unit_counters();
   unit_commands();
   unit_step_busy();
