@@ -14,6 +14,8 @@ class jd_trace;
   logic [21:0] win_offset;
   logic [17:0] win_length;
   int unsigned count;
+  int unsigned start;
+  int unsigned stride;
   shortint samples[$];
   int unsigned stream_invalid;
   int unsigned other_invalid;
@@ -24,8 +26,9 @@ class jd_trace;
   longint unsigned end_cycle;
 
   function string describe();
-    return $sformatf("trace k=%0d flags=%02h len=%0d align=%0d L=%0d mode=%0d hp_k=%0d avg=%0d inv=%0d/%0d fade=%0d ovr=%0d lost=%0d",
-                     pulse_index, flags, count, align, gauge, out_mode, hp_k, avg_log2,
+    return $sformatf({"trace k=%0d flags=%02h count=%0d start=%0d stride=%0d align=%0d L=%0d mode=%0d hp_k=%0d",
+                      " avg=%0d inv=%0d/%0d fade=%0d ovr=%0d lost=%0d"},
+                     pulse_index, flags, count, start, stride, align, gauge, out_mode, hp_k, avg_log2,
                      stream_invalid, other_invalid, faded, ovr, host_lost);
   endfunction
 endclass
@@ -39,6 +42,7 @@ class jd_axis_sink;
   typedef enum {
     HDR0,
     HDR1,
+    HDR2,
     SAMPLES,
     TRAILER,
     RESYNC
@@ -112,6 +116,13 @@ class jd_axis_sink;
     sample_beats = (cur.count + 7) / 8;
   endfunction
 
+  local function void header2(axis_t beat);
+    cur.start = int'(beat.data[17:0]);
+    cur.stride = int'(beat.data[35:18]);
+    if (beat.data[127:36] != '0) error("header beat 2 bits 127:36 not zero");
+    if (cur.stride == 0) error("stride 0");
+  endfunction
+
   local function void sample_beat(axis_t beat);
     int unsigned lanes = cur.count - 8 * beat_index;
     logic [15:0] keep_expected;
@@ -160,6 +171,10 @@ class jd_axis_sink;
       end
       HDR1: begin
         header1(beat);
+        state = HDR2;
+      end
+      HDR2: begin
+        header2(beat);
         beat_index = 0;
         state = SAMPLES;
       end

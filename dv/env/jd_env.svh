@@ -18,6 +18,9 @@ class jd_env;
   logic [AdcLanes-1:0][AdcWidth-1:0] adc_y;
   logic [SerBins-1:0] pps_word;
 
+  // Interrupt output as sampled at the last edge
+  logic irq;
+
   // Samples as driven, for the models
   bit record_adc;
   longint adc_log_start;

@@ -18,6 +18,20 @@ class jd_pulse_cfg;
   int unsigned out_shift = 8;
   int unsigned gate_bins = 43;
 
+  // Trace selection, where a count of 0 selects the whole window
+  int unsigned trace_start = 0;
+  int unsigned trace_count = 0;
+  int unsigned trace_stride = 1;
+
+  function int unsigned sel_count();
+    return trace_count == 0 ? win_length : trace_count;
+  endfunction
+
+  // Window bin of trace sample i
+  function int unsigned sel_bin(int unsigned i);
+    return trace_start + i * trace_stride;
+  endfunction
+
   function jd_pulse_cfg copy();
     jd_pulse_cfg other = new();
     other.period_ns = period_ns;
@@ -36,6 +50,9 @@ class jd_pulse_cfg;
     other.avg_log2 = avg_log2;
     other.out_shift = out_shift;
     other.gate_bins = gate_bins;
+    other.trace_start = trace_start;
+    other.trace_count = trace_count;
+    other.trace_stride = trace_stride;
     return other;
   endfunction
 
@@ -51,9 +68,9 @@ class jd_pulse_cfg;
   endfunction
 
   function string describe();
-    return $sformatf("period %0d ns offset %0d length %0d L %0d k %0d mode %0d avg %0d shift %0d fade %0d",
-                     period_ns, win_offset, win_length, gauge, hp_k, out_mode, avg_log2, out_shift,
-                     fade_thresh);
+    return $sformatf({"period %0d ns offset %0d length %0d L %0d k %0d mode %0d avg %0d shift %0d fade %0d",
+                      " select %0d+%0d*%0d"}, period_ns, win_offset, win_length, gauge, hp_k, out_mode, avg_log2,
+                     out_shift, fade_thresh, trace_start, sel_count(), trace_stride);
   endfunction
 endclass
 
@@ -73,6 +90,15 @@ class jd_expected;
   int unsigned ovr;
   int unsigned faded_slack;
   int unsigned invalid_slack;
+
+  // Whole-window counts, which the event counters see whatever the selection
+  int unsigned win_stream_invalid;
+  int unsigned win_faded;
+  int unsigned win_faded_slack;
+  int unsigned win_ovr;
+
+  // Window bin of each trace sample
+  int unsigned sel[];
 endclass
 
 class jd_ref_model;
@@ -98,6 +124,9 @@ class jd_ref_model;
 
   jd_pulse_cfg prev_cfg;
   bit armed_fresh;
+
+  // NCO increment of the last pulse, from the reset value on
+  int unsigned nco_in_force = 32'h3000_0000;
   int unsigned pulses;
 
   function new();
@@ -151,6 +180,10 @@ class jd_ref_model;
     bit w_taint[];
     real w_err[];
     real e[];
+    bit bin_stream[];
+    bit bin_other[];
+    bit bin_faded[];
+    bit bin_faded_slack[];
 
     resize(length);
     exp.cfg = cfg;
@@ -170,12 +203,16 @@ class jd_ref_model;
     w_taint = new[length];
     w_err = new[length];
     e = new[length];
+    bin_stream = new[length];
+    bin_other = new[length];
+    bin_faded = new[length];
+    bin_faded_slack = new[length];
 
     // Demodulate every bin against its record
     for (int b = 0; b < int'(length); b++) begin
       real zr, zi, mag, step_real;
       hit[b] = !exp.reinit && !(b < stream_bad.size() && stream_bad[b]);
-      if (!exp.reinit && !hit[b]) exp.stream_invalid++;
+      bin_stream[b] = !exp.reinit && !hit[b];
       if (!hit[b]) begin
         step[b] = 0;
         rec_phase[b] = 0;
@@ -276,20 +313,38 @@ class jd_ref_model;
       end
       exp.tolerance[b] = int'($ceil(err / real'(longint'(1) << h))) + 1;
       exp.dont_care[b] = !care;
-      if (!care) exp.invalid_slack++;
-      if (exp.value[b] == -32768 && (exp.reinit || hit[b])) exp.other_invalid++;
-      if (hit[b] && faded[b]) exp.faded++;
-      if (now_taint[b] && hit[b]) exp.faded_slack++;
+      bin_other[b] = exp.value[b] == -32768 && (exp.reinit || hit[b]);
+      bin_faded[b] = hit[b] && faded[b];
+      bin_faded_slack[b] = now_taint[b] && hit[b];
+      if (bin_stream[b]) exp.win_stream_invalid++;
+      if (bin_faded[b]) exp.win_faded++;
+      if (bin_faded_slack[b]) exp.win_faded_slack++;
+      if (ovr[b]) exp.win_ovr++;
+    end
+
+    // Count the selected bins for the trailer
+    exp.sel = new[cfg.sel_count()];
+    foreach (exp.sel[i]) begin
+      int unsigned b = cfg.sel_bin(i);
+      exp.sel[i] = b;
+      if (b >= length) continue;
+      if (bin_stream[b]) exp.stream_invalid++;
+      if (bin_other[b]) exp.other_invalid++;
+      if (bin_faded[b]) exp.faded++;
+      if (bin_faded_slack[b]) exp.faded_slack++;
+      if (exp.dont_care[b]) exp.invalid_slack++;
       if (ovr[b]) exp.ovr++;
     end
 
-    // Keep the current samples for the next pulse
+    // Keep the current samples for the next pulse, zero in the first 27 bins after an NCO increment change
     for (int b = 0; b < int'(length); b++) begin
-      rec_xr[b] = xr[b];
-      rec_xi[b] = xi[b];
-      rec_yr[b] = yr[b];
-      rec_yi[b] = yi[b];
+      bit drop = cfg.nco_inc != nco_in_force && b < 27;
+      rec_xr[b] = drop ? 0.0 : xr[b];
+      rec_xi[b] = drop ? 0.0 : xi[b];
+      rec_yr[b] = drop ? 0.0 : yr[b];
+      rec_yi[b] = drop ? 0.0 : yi[b];
     end
+    nco_in_force = cfg.nco_inc;
     prev_cfg = cfg;
     armed_fresh = 0;
     pulses++;

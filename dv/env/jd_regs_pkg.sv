@@ -81,6 +81,15 @@ package jd_regs_pkg;
   localparam logic [11:0] RegCntTraceSkipped = 12'h228;
   localparam logic [11:0] RegCntLaunchSkipped = 12'h22C;
   localparam logic [11:0] RegCntLaunched = 12'h230;
+  localparam logic [11:0] RegCntRefLoss = 12'h234;
+  localparam logic [11:0] RegCntGlitch = 12'h238;
+  localparam logic [11:0] RegCntDoubled = 12'h23C;
+  localparam logic [11:0] RegCntMissing = 12'h240;
+  localparam logic [11:0] RegCntOutside = 12'h244;
+  localparam logic [11:0] RegCntLockGained = 12'h248;
+  localparam logic [11:0] RegCntLockLost = 12'h24C;
+  localparam logic [11:0] RegCntRefReturn = 12'h250;
+  localparam logic [11:0] RegCntWinOverlap = 12'h254;
 
   // Command bits
   localparam int unsigned CmdApply = 0;
@@ -94,6 +103,26 @@ package jd_regs_pkg;
   localparam int unsigned StatusEnable = 1;
   localparam int unsigned StatusArmed = 2;
   localparam int unsigned StatusApplyPending = 3;
+
+  // Interrupt bits
+  localparam int unsigned IrqApplied = 0;
+  localparam int unsigned IrqRejected = 1;
+  localparam int unsigned IrqArmRefused = 2;
+  localparam int unsigned IrqStepDisarm = 3;
+  localparam int unsigned IrqLate = 4;
+  localparam int unsigned IrqSkipped = 5;
+  localparam int unsigned IrqStale = 6;
+  localparam int unsigned IrqDropped = 7;
+  localparam int unsigned IrqRerr = 8;
+  localparam int unsigned IrqBerr = 9;
+  localparam int unsigned IrqHostLost = 10;
+  localparam int unsigned IrqTraceSkipped = 11;
+  localparam int unsigned IrqLaunchSkipped = 12;
+  localparam int unsigned IrqFade = 13;
+  localparam int unsigned IrqOverrange = 14;
+  localparam int unsigned IrqTpErr = 22;
+  localparam int unsigned IrqIdle = 23;
+  localparam logic [31:0] IrqMask = 32'h07FF_FFFF;
 
   localparam logic [31:0] IdValue = 32'h4A44_4153;
 

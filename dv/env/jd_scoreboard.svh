@@ -20,7 +20,7 @@ class jd_scoreboard;
   function void compare(jd_trace tr, jd_expected exp, longint pulse_index, int unsigned align,
                         bit check_align = 1);
     jd_pulse_cfg cfg = exp.cfg;
-    int unsigned length = cfg.win_length;
+    int unsigned length = exp.sel.size();
     int unsigned lost_lanes = 0;
     int unsigned invalid_beat_lanes = 0;
     int unsigned sample_errors = 0;
@@ -45,6 +45,9 @@ class jd_scoreboard;
       error($sformatf("%s: header configuration mode %0d avg %0d k %0d L %0d offset %0d length %0d, expected %s",
                       who, tr.out_mode, tr.avg_log2, tr.hp_k, tr.gauge, tr.win_offset, tr.win_length,
                       cfg.describe()));
+    if (tr.start != cfg.trace_start || tr.stride != cfg.trace_stride)
+      error($sformatf("%s: header selection start %0d stride %0d, expected %0d and %0d", who, tr.start, tr.stride,
+                      cfg.trace_start, cfg.trace_stride));
     if (tr.count != length || tr.samples.size() != length) begin
       error($sformatf("%s: %0d samples, expected %0d", who, tr.samples.size(), length));
       return;
@@ -56,13 +59,18 @@ class jd_scoreboard;
       bit all_invalid = 1;
       bit lost = 0;
       for (int lane = 0; lane < lanes; lane++) begin
-        int b = beat * 8 + lane;
-        if (tr.samples[b] != -32768) all_invalid = 0;
+        if (tr.samples[beat*8+lane] != -32768) all_invalid = 0;
       end
       for (int lane = 0; lane < lanes; lane++) begin
-        int b = beat * 8 + lane;
-        int got = tr.samples[b];
-        int want = exp.value[b];
+        int i = beat * 8 + lane;
+        int b = int'(exp.sel[i]);
+        int got = tr.samples[i];
+        int want;
+        if (b >= int'(cfg.win_length)) begin
+          error($sformatf("%s sample %0d: bin %0d outside the window", who, i, b));
+          continue;
+        end
+        want = exp.value[b];
         samples_checked++;
         if (exp.dont_care[b]) begin
           samples_dont_care++;

@@ -224,6 +224,10 @@ class jd_converter;
         x = '0;
         y = '0;
       end
+      SRC_RAMP: begin
+        x = AdcWidth'(q / 4);
+        y = AdcWidth'(q / 4);
+      end
       default: begin
         synth.field(q, xr, xi, yr, yi);
         arg = carrier_per_bin * real'(q);

@@ -51,3 +51,35 @@ top_dr2_l64_ARGS := +seed=12 +test=dr2 +gauge=64 +max_cycles=300000
 RUNS += top_dr6
 top_dr6_BUILD := top
 top_dr6_ARGS := +seed=11 +test=dr6 +max_cycles=400000
+
+RUNS += top_midtrace
+top_midtrace_BUILD := top
+top_midtrace_ARGS := +seed=13 +test=midtrace +max_cycles=300000
+
+RUNS += top_random_cfg
+top_random_cfg_BUILD := top
+top_random_cfg_ARGS := +seed=14 +test=random_cfg +max_cycles=300000
+
+RUNS += top_counters
+top_counters_BUILD := top
+top_counters_ARGS := +seed=15 +test=counters +max_cycles=300000
+
+RUNS += top_reset_select
+top_reset_select_BUILD := top
+top_reset_select_ARGS := +seed=16 +test=reset_select +max_cycles=200000
+
+RUNS += top_irq
+top_irq_BUILD := top
+top_irq_ARGS := +seed=17 +test=irq +max_cycles=3000000
+
+RUNS += top_random_cfg_b
+top_random_cfg_b_BUILD := top
+top_random_cfg_b_ARGS := +seed=18 +test=random_cfg +max_cycles=300000
+
+RUNS += top_hostbp_select
+top_hostbp_select_BUILD := top
+top_hostbp_select_ARGS := +seed=19 +test=hostbp_select +max_cycles=400000
+
+RUNS += top_reset_early_access
+top_reset_early_access_BUILD := top
+top_reset_early_access_ARGS := +seed=20 +test=reset_early_access +max_cycles=100000

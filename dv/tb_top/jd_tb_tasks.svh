@@ -122,9 +122,9 @@
       reg_write(RegGauge, cfg.gauge);
       reg_write(RegFilter, {11'h0, 5'(cfg.out_shift), 1'b0, 3'(cfg.avg_log2), 2'h0, 2'(cfg.out_mode), 3'h0,
                             5'(cfg.hp_k)});
-      reg_write(RegTraceStart, 0);
-      reg_write(RegTraceCount, cfg.win_length);
-      reg_write(RegTraceStride, 1);
+      reg_write(RegTraceStart, cfg.trace_start);
+      reg_write(RegTraceCount, cfg.sel_count());
+      reg_write(RegTraceStride, cfg.trace_stride);
       reg_write(RegGateBins, cfg.gate_bins);
     endtask
 
@@ -173,6 +173,7 @@
       reg_write(RegT0SecHi, 32'(sec >> 32));
       reg_write(RegT0Ns, 32'(ns));
       env.model.rearm();
+      model_log.delete();
       arm_launch = env.launch_pin.rises.size();
       arm_trace = env.sink.traces.size();
       arm_write = env.mem.wr_log.size();
@@ -203,11 +204,21 @@
       $display("[%0d] %0d output PPS edges checked against their boundaries", env.cycle, seen);
     endfunction
 
+    // Grid time of point k, each interval set by the period of the pulse that opens it
+    function longint grid_time(int unsigned k, jd_pulse_cfg cfg);
+      longint grid = time_t0;
+      for (int n = 0; n < int'(k); n++) begin
+        jd_pulse_cfg pcfg = n < period_of.size() ? period_of[n] : cfg;
+        grid += (longint'(pcfg.period_ns) <<< 32) + longint'(pcfg.period_frac);
+      end
+      return grid;
+    endfunction
+
     // Check the launch edge at the pin and the header time against grid point k
     function void check_launch(int unsigned k, jd_trace tr, jd_pulse_cfg cfg);
       longint pin = env.launch_pin.rises[arm_launch + k];
       longint edge_time = time_ref + (pin - 8 * longint'(cycle_ref)) * BinTu;
-      longint grid = time_t0 + longint'(k) * ((longint'(cfg.period_ns) <<< 32) + longint'(cfg.period_frac));
+      longint grid = grid_time(k, cfg);
       longint lead = grid - edge_time;
       longint edge_ns = edge_time >>> 32;
       longint residual = lead >>> 16;
@@ -232,6 +243,7 @@
       env.front.run(cfg, launch_pos, env.adc_log_start, env.adc_log_x, env.adc_log_y, xr, xi, yr, yi, ovr);
       launch_core.push_back(launch_pos);
       exp = env.model.run_pulse(cfg, xr, xi, yr, yi, ovr, stream_bad);
+      model_log.push_back(exp);
       if (tr == null) begin
         $display("[%0d] pulse %0d: no trace, modelled only", env.cycle, k);
         return;
@@ -250,6 +262,8 @@
     task collect_records(jd_pulse_cfg cfg, int unsigned pulses, output pulse_records_t out[]);
       int unsigned count[longint];
       int unsigned bursts = cfg.win_length / 32;
+      tag_t tag0 = '0;
+      bit have_tag0 = 0;
       out = new[pulses];
       foreach (out[n]) begin
         out[n].rec = new[cfg.win_length];
@@ -259,8 +273,16 @@
         longint offset = longint'(env.mem.wr_log[i].addr) - longint'(cfg.state_base);
         longint burst = offset / 512;
         int unsigned n;
+        tag_t tag = env.mem.wr_log[i].data[0][5:2];
         if (offset < 0 || burst >= bursts) continue;
         n = count.exists(burst) ? count[burst] : 0;
+
+        // Move past pulses whose write of this burst never came, known from the tag of the first write
+        if (!have_tag0) begin
+          tag0 = tag;
+          have_tag0 = 1;
+        end
+        while (n < pulses && tag_t'(tag0 + n) != tag) n++;
         count[burst] = n + 1;
         if (n >= pulses) continue;
         for (int beat = 0; beat < 16; beat++)
@@ -282,6 +304,10 @@
       for (int b = 0; b < int'(length); b++) begin
         record_t r = recs[n].rec[b];
         real got[4], want[4];
+        if (!recs[n].seen[b] && records_may_drop) begin
+          missing_records++;
+          continue;
+        end
         if (!recs[n].seen[b]) begin
           bad++;
           if (bad <= 3) check(0, $sformatf("pulse %0d bin %0d: record never written", n, b));

@@ -52,6 +52,7 @@
       real sum_sq = 0.0, peak = 0.0, rms;
       longint unsigned compared = 0;
       jd_pulse_cfg cfg = cfg_of[0];
+      period_of = cfg_of;
       collect_records(cfg, pulses, recs);
       model_step = new[pulses];
       model_checked = new[pulses];
@@ -77,6 +78,7 @@
         for (int b = 0; b < int'(cfg.win_length); b++) begin
           real err;
           shortint design_step;
+          if (!recs[k].seen[b] || !recs[k-1].seen[b]) continue;
           if (!exp.step_checked[b] || recs[k].rec[b].faded || recs[k].rec[b].reinit) continue;
           design_step = shortint'(recs[k].rec[b].phase - recs[k-1].rec[b].phase);
           err = real'(design_step) - exp.step[b];
@@ -461,7 +463,7 @@
     endtask
 
     // Host backpressure that overflows the FIFO in a trace and stalls across whole traces
-    task test_hostbp();
+    task test_hostbp(bit select);
       jd_pulse_cfg cfg = base_cfg();
       jd_axis_sink::window_t stall;
       int unsigned pulses = 8;
@@ -469,6 +471,11 @@
       logic [31:0] count;
       cfg.win_length = 4096;
       cfg.period_ns = 20000;
+      if (select) begin
+        cfg.trace_start = 50;
+        cfg.trace_count = 3990;
+        cfg.trace_stride = 1;
+      end
       env.sink.ready_prob = 0.6;
       start_run(cfg, 1.0);
 
@@ -662,6 +669,606 @@
       check_run(cfg, 2, 0);
     endtask
 
+    // Wait until the window of the last launch has passed, because a trailer can leave before its window ends
+    // and a drain discards the write bursts that the window has not yet issued
+    task wait_window_end(jd_pulse_cfg cfg);
+      int unsigned seen;
+      do begin
+        longint unsigned last;
+        seen = env.launch_pin.rises.size();
+        last = longint'(env.launch_pin.rises[seen-1]) / 8;
+        while (env.cycle < last + cfg.win_offset / 2 + 2 * cfg.win_length + 800) wait_cycles(16);
+      end while (env.launch_pin.rises.size() != seen);
+    endtask
+
+    // Apply a set written while trace k is on the stream, so that pulse k + 2 is the first to use it
+    task apply_mid_trace(int unsigned k, jd_pulse_cfg cfg, ref jd_pulse_cfg cfg_of[$]);
+      logic [31:0] status;
+      longint unsigned start;
+      wait_launch(k);
+      start = env.cycle;
+      while (!(env.sink.in_frame() && env.sink.traces.size() == arm_trace + k) && env.cycle - start < 20_000)
+        wait_cycles(4);
+      wait_cycles(200);
+      check(env.sink.in_frame() && env.sink.traces.size() == arm_trace + k,
+            $sformatf("trace %0d was not on the stream when the set was written", k));
+      $display("[%0d] writing a new set in the middle of trace %0d: %s", env.cycle, k, cfg.describe());
+      write_shadow(cfg);
+      reg_write(RegCmd, 32'h1 << CmdApply);
+      check(env.sink.in_frame(), $sformatf("trace %0d ended before APPLY was written", k));
+      reg_poll(RegStatus, 32'h1 << StatusApplyPending, 0, 40_000, "APPLY capture");
+      reg_read(RegApplyStatus, status);
+      check(status[0] && !status[1], $sformatf("APPLY not accepted, APPLY_STATUS 0x%08h", status));
+      check(env.launch_pin.rises.size() <= arm_launch + k + 2,
+            $sformatf("APPLY captured with %0d launches since the arming, expected at launch %0d",
+                      env.launch_pin.rises.size() - arm_launch, k + 1));
+      while (cfg_of.size() < k + 2) cfg_of.push_back(cfg_of[cfg_of.size()-1]);
+      cfg_of.push_back(cfg);
+    endtask
+
+    // Period, filter, selection and window changed in the middle of a trace
+    task test_midtrace();
+      jd_pulse_cfg cfg = base_cfg();
+      jd_pulse_cfg cfg_of[$];
+      jd_synth::tone_t tone;
+      int unsigned pulses = 13;
+      cfg.gauge = 8;
+      cfg.trace_start = 5;
+      cfg.trace_count = 300;
+      cfg.trace_stride = 3;
+      tone.position = fiber_of_bin(cfg, 500);
+      tone.amplitude = 0.6;
+      tone.cycles_per_pulse = 0.07;
+      tone.phase = 0.1;
+      env.synth.tones.push_back(tone);
+      start_run(cfg, 1.0);
+      cfg_of.push_back(cfg);
+
+      // Shorten the period in the middle of trace 1
+      cfg = cfg.copy();
+      cfg.period_ns = 11000;
+      apply_mid_trace(1, cfg, cfg_of);
+
+      // Change gauge, high-pass, output mode and averaging
+      cfg = cfg.copy();
+      cfg.gauge = 33;
+      cfg.hp_k = 10;
+      cfg.out_mode = 0;
+      cfg.avg_log2 = 2;
+      cfg.out_shift = 10;
+      apply_mid_trace(3, cfg, cfg_of);
+
+      // Change the selection
+      cfg = cfg.copy();
+      cfg.trace_start = 3;
+      cfg.trace_count = 200;
+      cfg.trace_stride = 4;
+      apply_mid_trace(5, cfg, cfg_of);
+
+      // Move and shorten the window, which reinitializes the pulse
+      cfg = cfg.copy();
+      cfg.win_offset = 300;
+      cfg.win_length = 512;
+      cfg.trace_count = 100;
+      apply_mid_trace(7, cfg, cfg_of);
+
+      // Lengthen the period again
+      cfg = cfg.copy();
+      cfg.period_ns = 14000;
+      cfg.period_frac = 32'h8000_0000;
+      apply_mid_trace(9, cfg, cfg_of);
+      wait_traces(arm_trace + pulses, 64'(pulses + 3) * 8600);
+      wait_window_end(cfg);
+      drain();
+      check_pulses(cfg_of, pulses, 0, 0);
+    endtask
+
+    // Draw a configuration of filter, output and selection for a fixed window
+    function jd_pulse_cfg random_cfg(jd_rng rng, jd_pulse_cfg base);
+      jd_pulse_cfg cfg = base.copy();
+      int unsigned strides[8] = '{1, 1, 2, 3, 4, 8, 16, 37};
+      int unsigned last_count;
+      cfg.gauge = rng.chance(0.2) ? 256 : 1 + rng.below(64);
+      cfg.hp_k = rng.chance(0.4) ? 0 : 4 + rng.below(13);
+      cfg.out_mode = rng.below(3);
+      cfg.avg_log2 = rng.below(5);
+      cfg.out_shift = cfg.out_mode == 2 ? rng.below(4) : 6 + rng.below(8);
+      cfg.trace_stride = strides[rng.below(8)];
+      cfg.trace_start = rng.below(cfg.win_length / 2);
+      last_count = (cfg.win_length - 1 - cfg.trace_start) / cfg.trace_stride + 1;
+      cfg.trace_count = rng.chance(0.2) ? last_count : 1 + rng.below(last_count);
+      return cfg;
+    endfunction
+
+    // New random filter, output and selection at every pulse boundary, one selection refused
+    task test_random_cfg();
+      jd_pulse_cfg cfg = base_cfg();
+      jd_pulse_cfg cfg_of[$];
+      jd_rng rng = new(seed + 17);
+      jd_synth::tone_t tone;
+      int unsigned pulses = 14;
+      int unsigned refused_at = 7;
+      logic [31:0] status;
+      tone.position = fiber_of_bin(cfg, 300);
+      tone.amplitude = 0.7;
+      tone.cycles_per_pulse = 0.09;
+      tone.phase = 0.5;
+      env.synth.tones.push_back(tone);
+      cfg = random_cfg(rng, cfg);
+      start_run(cfg, 1.0);
+      cfg_of.push_back(cfg);
+      cfg_of.push_back(cfg);
+      for (int k = 0; k + 2 < int'(pulses); k++) begin
+        jd_pulse_cfg next = random_cfg(rng, cfg);
+        wait_launch(k);
+
+        // Refuse one set whose selection reaches past the window, and keep the one in force
+        if (k + 2 == int'(refused_at)) begin
+          next.trace_start = cfg.win_length - 8;
+          next.trace_stride = 3;
+          next.trace_count = 4;
+          write_shadow(next);
+          reg_write(RegCmd, 32'h1 << CmdApply);
+          reg_poll(RegStatus, 32'h1 << StatusApplyPending, 0, 40_000, "APPLY capture");
+          reg_read(RegApplyStatus, status);
+          check(!status[0] && status[1] && status[6],
+                $sformatf("APPLY of a selection past the window: APPLY_STATUS 0x%08h", status));
+          $display("[%0d] pulse %0d: selection %0d + %0d * %0d refused, keeping %s", env.cycle, k + 2,
+                   next.trace_start, next.trace_count, next.trace_stride, cfg.describe());
+          cfg_of.push_back(cfg);
+          continue;
+        end
+        apply_after(k, next);
+        $display("[%0d] pulse %0d: %s", env.cycle, k + 2, next.describe());
+        check(env.launch_pin.rises.size() <= arm_launch + k + 2,
+              $sformatf("APPLY after launch %0d captured with %0d launches", k,
+                        env.launch_pin.rises.size() - arm_launch));
+        cfg_of.push_back(next);
+        cfg = next;
+      end
+      wait_traces(arm_trace + pulses, 64'(pulses + 3) * 8600);
+      wait_window_end(cfg);
+      drain();
+      check_pulses(cfg_of, pulses, 0, 0);
+    endtask
+
+    // Read a counter and compare it with the count expected from the model or the partners
+    task expect_counter(logic [11:0] addr, string name, longint unsigned expected, longint unsigned slack = 0);
+      logic [31:0] count;
+      reg_read(addr, count);
+      $display("[%0d] %-18s %0d, expected %0d (slack %0d)", env.cycle, name, count, expected, slack);
+      check(longint'(count) >= longint'(expected) - longint'(slack) && longint'(count) <= longint'(expected + slack),
+            $sformatf("%s reads %0d, expected %0d within %0d", name, count, expected, slack));
+    endtask
+
+    // Counters against the model and the partners' counts, with errors injected in traffic
+    task test_counters();
+      jd_pulse_cfg cfg = base_cfg();
+      jd_pulse_cfg cfg_of[$];
+      jd_synth::span_t span;
+      jd_axi_mem::window_t window;
+      jd_expected exp;
+      longint unsigned base;
+      int unsigned launched;
+      longint unsigned win_ovr = 0, win_faded = 0, win_faded_slack = 0, win_stream = 0;
+      longint unsigned trailer_stream = 0;
+      logic [31:0] late, skipped, stale, rerr_bin, dropped, irq_status;
+      logic [11:0] all_counters[$];
+      int unsigned reads[$];
+      int unsigned arm_read, last_burst, skipped_bursts = 0;
+      cfg.win_length = 2048;
+      cfg.trace_start = 1;
+      cfg.trace_count = 600;
+      cfg.trace_stride = 3;
+      span.lo = fiber_of_bin(cfg, 600);
+      span.hi = fiber_of_bin(cfg, 640);
+      env.synth.fades.push_back(span);
+
+      // Raise the signal so that some codes reach full scale
+      env.synth.rms_codes = 3500.0;
+      base = cfg.state_base;
+      arm_read = env.mem.ar_log.size();
+      start_run(cfg, 1.0);
+      records_may_drop = 1;
+
+      // Answer one write with SLVERR and one read with SLVERR
+      wait_launch(1);
+      env.mem.berr_addr[40'(base + 5 * 512)] = 1;
+      wait_launch(2);
+      env.mem.rerr_addr[40'(base + 20 * 512)] = 1;
+
+      // Hold AWREADY low across a window so that the write buffer overflows
+      wait_launch(4);
+      window.start = env.cycle + 200;
+      window.stop = window.start + 3000;
+      window.latency = 0;
+      env.mem.aw_stall_windows.push_back(window);
+
+      // Delay the reads of pulse 7 beyond its window, so its later bursts are skipped and the rest are late
+      wait_launch(7);
+      window.start = env.cycle + 300;
+      window.stop = window.start + 2000;
+      window.latency = 9000;
+      env.mem.lat_windows.push_back(window);
+      wait_traces(arm_trace + 10, 64'(14) * 8600);
+      wait_window_end(cfg);
+      drain();
+      launched = env.launch_pin.rises.size() - arm_launch;
+      $display("[%0d] %0d launches, %0d traces", env.cycle, launched, env.sink.traces.size() - arm_trace);
+      cfg_of.push_back(cfg);
+      missing_records = 0;
+      check_pulses(cfg_of, launched, 0, 1);
+
+      // Sum the model's whole-window counts over every launched pulse
+      foreach (model_log[i]) begin
+        win_ovr += model_log[i].win_ovr;
+        win_faded += model_log[i].win_faded;
+        win_faded_slack += model_log[i].win_faded_slack;
+        win_stream += model_log[i].win_stream_invalid;
+      end
+      for (int i = int'(arm_trace); i < env.sink.traces.size(); i++)
+        trailer_stream += env.sink.traces[i].stream_invalid;
+      $display("[%0d] model over the windows: %0d overranged, %0d faded (slack %0d), %0d streamer-invalidated",
+               env.cycle, win_ovr, win_faded, win_faded_slack, win_stream);
+      $display("[%0d] records never written: %0d", env.cycle, missing_records);
+      check(model_log.size() == launched, $sformatf("model ran %0d pulses of %0d", model_log.size(), launched));
+      check(win_ovr > 0, "no overranged bin in the scene");
+      check(missing_records > 0 && missing_records % 32 == 0,
+            $sformatf("%0d records never written, expected whole dropped bursts", missing_records));
+      expect_counter(RegCntLaunched, "CNT_LAUNCHED", launched);
+      expect_counter(RegCntOverrange, "CNT_OVERRANGE", win_ovr);
+      expect_counter(RegCntFade, "CNT_FADE", win_faded, win_faded_slack);
+      expect_counter(RegCntBerr, "CNT_BERR", env.mem.berr_bursts);
+      expect_counter(RegCntRerr, "CNT_RERR", env.mem.rerr_bursts);
+      expect_counter(RegCntRerrBin, "CNT_RERR_BIN", 32 * env.mem.rerr_bursts);
+      expect_counter(RegCntDropped, "CNT_DROPPED", missing_records / 32);
+      expect_counter(RegCntStale, "CNT_STALE", 32 * (missing_records / 32 + env.mem.berr_bursts));
+      expect_counter(RegCntHostLost, "CNT_HOST_LOST", 0);
+      expect_counter(RegCntTraceSkipped, "CNT_TRACE_SKIPPED", 0);
+      expect_counter(RegCntLaunchSkipped, "CNT_LAUNCH_SKIPPED", 0);
+      check(env.mem.berr_bursts == 1 && env.mem.rerr_bursts == 1,
+            $sformatf("%0d write and %0d read error responses, one each injected", env.mem.berr_bursts,
+                      env.mem.rerr_bursts));
+
+      // Count the bursts that were never read, taking each ascending run of reads as one pulse from pulse 1
+      last_burst = 0;
+      for (int i = int'(arm_read); i < env.mem.ar_log.size(); i++) begin
+        int unsigned burst = int'((longint'(env.mem.ar_log[i]) - longint'(base)) / 512);
+        if (reads.size() == 0 || burst <= last_burst) reads.push_back(0);
+        reads[reads.size()-1]++;
+        last_burst = burst;
+      end
+      for (int n = 1; n < int'(launched); n++) begin
+        int unsigned got = n - 1 < reads.size() ? reads[n-1] : 0;
+        $display("[%0d] pulse %0d: %0d of %0d bursts read", env.cycle, n, got, cfg.win_length / 32);
+        skipped_bursts += cfg.win_length / 32 - got;
+      end
+      check(skipped_bursts > 0, "the read stall skipped no burst");
+      expect_counter(RegCntSkipped, "CNT_SKIPPED", 32 * skipped_bursts);
+
+      // Late bins are the streamer-invalidated bins of the model that no other counter explains
+      reg_read(RegCntLate, late);
+      reg_read(RegCntSkipped, skipped);
+      reg_read(RegCntStale, stale);
+      reg_read(RegCntRerrBin, rerr_bin);
+      $display("[%0d] late %0d skipped %0d stale %0d R error bins %0d: sum %0d, model %0d", env.cycle, late, skipped,
+               stale, rerr_bin, late + skipped + stale + rerr_bin, win_stream);
+      check(late + skipped + stale + rerr_bin == win_stream,
+            $sformatf("streamer counters add up to %0d, model %0d", late + skipped + stale + rerr_bin, win_stream));
+      check(late > 0, "the read stall made no bin late");
+
+      // Check that every event raised its interrupt
+      reg_read(RegIrqStatus, irq_status);
+      foreach (CounterIrqs[i])
+        check(irq_status[CounterIrqs[i]], $sformatf("IRQ_STATUS 0x%08h lacks bit %0d", irq_status, CounterIrqs[i]));
+
+      // Clear every counter by a write and read it back
+      all_counters = '{RegCntLate, RegCntSkipped, RegCntStale, RegCntRerrBin, RegCntRerr, RegCntDropped, RegCntBerr,
+                       RegCntFade, RegCntOverrange, RegCntHostLost, RegCntTraceSkipped, RegCntLaunchSkipped,
+                       RegCntLaunched};
+      foreach (all_counters[i]) begin
+        reg_write(all_counters[i], 32'h1234_5678);
+        reg_expect(all_counters[i], 32'h0);
+      end
+      $display("[%0d] %0d counters cleared by a write", env.cycle, all_counters.size());
+    endtask
+
+    // Reset in mid-trace with a selection and the partners reset too, an access in the first cycle after reset,
+    // then two pulses scored
+    task test_reset_select();
+      jd_pulse_cfg cfg = base_cfg();
+      longint t0_sec, t0_ns;
+      int unsigned first;
+      cfg.trace_start = 7;
+      cfg.trace_count = 150;
+      cfg.trace_stride = 5;
+      start_run(cfg, 1.0);
+      reg_write(RegIrqEnable, 32'h0000_00FF);
+      wait_traces(2, 40000);
+      wait_launch(3);
+      wait_cycles(1500);
+      check(env.sink.in_frame(), "no trace on the stream when the reset came");
+      $display("[%0d] reset in the middle of trace 3, partners reset too", env.cycle);
+      reset_block(10, 1);
+
+      // Start an access in the first cycle after reset
+      @(negedge bus.clk);
+      first = env.apb.push(0, RegId, 32'h0, 4'h0);
+      while (env.apb.completed < first) @(posedge bus.clk);
+      $display("[%0d] first access: setup in cycle R + %0d, data 0x%08h", env.cycle,
+               longint'(env.apb.done_cycle) - 2 - env.cycle_r, env.apb.last_rdata);
+      check(longint'(env.apb.done_cycle) - 2 == env.cycle_r,
+            $sformatf("the first access set up in cycle R + %0d, not R",
+                      longint'(env.apb.done_cycle) - 2 - env.cycle_r));
+      check(env.apb.last_rdata == IdValue && !env.apb.last_err, "ID wrong in the first cycle after reset");
+      reg_expect(RegIrqEnable, 32'h0);
+      reg_expect(RegStatus, 32'h1, 32'h5);
+      reg_expect(RegTraceCount, 32'd131072);
+      reg_expect(RegCntLaunched, 32'h0);
+
+      // Run again with the selection and score two pulses
+      write_latencies();
+      write_shadow(cfg);
+      enable_and_arm(20000, t0_sec, t0_ns);
+      wait_traces(arm_trace + 2, 40000);
+      wait_window_end(cfg);
+      drain();
+      check(env.sink.truncated == 1, $sformatf("%0d frames cut by resets, expected 1", env.sink.truncated));
+      check_run(cfg, env.launch_pin.rises.size() - arm_launch, 0);
+      check(model_log.size() >= 2, "fewer than two pulses scored after the reset");
+    endtask
+
+    // An APB read queued while rst_ni is low, set up as soon as rst_ni rises, must wait for the end of reset
+    task test_reset_early_access();
+      jd_pulse_cfg cfg = base_cfg();
+      int unsigned early;
+      longint unsigned start;
+      cfg.trace_start = 7;
+      cfg.trace_count = 150;
+      cfg.trace_stride = 5;
+      start_run(cfg, 1.0);
+      reg_write(RegIrqEnable, 32'h0000_00FF);
+      wait_launch(2);
+      wait_cycles(1500);
+      $display("[%0d] reset in mid-traffic with a read queued", env.cycle);
+      bus.rst_n <= 1'b0;
+      @(posedge bus.clk);
+      env.reset(1);
+      wait_cycles(6);
+      @(negedge bus.clk);
+      early = env.apb.push(0, RegIrqEnable, 32'h0, 4'h0);
+      wait_cycles(4);
+      bus.rst_n <= 1'b1;
+      start = env.cycle;
+      while (env.apb.completed < early && env.cycle - start < 200) @(posedge bus.clk);
+      check(env.apb.completed >= early, "the read queued in reset never completed");
+      $display("[%0d] read queued in reset: access ended %0d cycles after cycle R, data 0x%08h", env.cycle,
+               longint'(env.apb.done_cycle) - env.cycle_r, env.apb.last_rdata);
+      check(longint'(env.apb.done_cycle) >= env.cycle_r + 1, "an access completed before the block left reset");
+      check(env.apb.last_rdata == 32'h0 && !env.apb.last_err,
+            $sformatf("IRQ_ENABLE reads 0x%08h after reset, expected 0", env.apb.last_rdata));
+      reg_expect(RegId, IdValue);
+    endtask
+
+    // Wait for the next launch at the pin, whatever its grid index
+    task wait_next_launch();
+      int unsigned seen = env.launch_pin.rises.size();
+      longint unsigned start = env.cycle;
+      while (env.launch_pin.rises.size() == seen && env.cycle - start < 100_000) wait_cycles(4);
+      check(env.launch_pin.rises.size() > seen, "no launch came");
+    endtask
+
+    // Command a time step and wait until the time base has taken it
+    task time_step(longint sec, longint ns);
+      reg_write(RegStepSecLo, 32'(sec));
+      reg_write(RegStepSecHi, 32'(sec >> 32) & 32'hFFFF);
+      reg_write(RegStepNs, 32'(ns) & 32'h7FFF_FFFF);
+      reg_write(RegStepFrac, 32'h0);
+      reg_write(RegCmd, 32'h1 << CmdStep);
+      reg_poll(RegStatus, 32'h1 << 10, 0, 2000, "STATUS.STEP_BUSY after a step");
+    endtask
+
+    // Cause one event of an interrupt source in running traffic
+    task irq_trigger(int unsigned source, jd_pulse_cfg cfg);
+      jd_axi_mem::window_t window;
+      jd_axis_sink::window_t stall;
+      longint t0_sec, t0_ns;
+      longint unsigned period_cycles = 64'(cfg.period_ns) * 8 / 15;
+      logic [31:0] skips_before, skips_after, status;
+      case (source)
+        IrqApplied: reg_write(RegCmd, 32'h1 << CmdApply);
+        IrqRejected: begin
+          // Refuse a zero count the first time and a zero stride the second time
+          reg_write(rejected_sets == 0 ? RegTraceCount : RegTraceStride, 0);
+          reg_write(RegCmd, 32'h1 << CmdApply);
+          reg_poll(RegStatus, 32'h1 << StatusApplyPending, 0, 3 * period_cycles, "APPLY capture");
+          reg_read(RegApplyStatus, status);
+          check(!status[0] && status[1] && status[7:4] == 4'b0100,
+                $sformatf("APPLY with a zero %s: APPLY_STATUS 0x%08h", rejected_sets == 0 ? "count" : "stride",
+                          status));
+          reg_write(RegTraceCount, cfg.sel_count());
+          reg_write(RegTraceStride, cfg.trace_stride);
+          rejected_sets++;
+        end
+        IrqArmRefused: reg_write(RegCmd, 32'h1 << CmdArm, 1);
+        IrqStepDisarm: begin
+          time_step(2, 0);
+          reg_poll(RegStatus, 32'h1 << StatusArmed, 0, 200, "disarm by a step of 2 s");
+          enable_and_arm(20000, t0_sec, t0_ns);
+        end
+        IrqLate, IrqSkipped: begin
+          wait_next_launch();
+          window.start = env.cycle + 100;
+          window.stop = window.start + 1500;
+          window.latency = 6000;
+          env.mem.lat_windows.push_back(window);
+        end
+        IrqStale, IrqBerr: env.mem.berr_addr[40'(cfg.state_base + 7 * 512)] = 1;
+        IrqDropped: begin
+          wait_next_launch();
+          window.start = env.cycle + 100;
+          window.stop = window.start + 5000;
+          env.mem.aw_stall_windows.push_back(window);
+        end
+        IrqRerr: env.mem.rerr_addr[40'(cfg.state_base + 9 * 512)] = 1;
+        IrqHostLost: begin
+          wait_next_launch();
+          stall.start = env.cycle + 1500;
+          stall.stop = stall.start + 6000;
+          env.sink.stall_windows.push_back(stall);
+        end
+        IrqTraceSkipped: begin
+          wait_next_launch();
+          stall.start = env.cycle;
+          stall.stop = stall.start + 2 * period_cycles;
+          env.sink.stall_windows.push_back(stall);
+        end
+        IrqLaunchSkipped: begin
+          // A forward step of 0.6 periods brings exactly one grid point too close to the last launch
+          reg_read(RegCntLaunchSkipped, skips_before);
+          wait_next_launch();
+          wait_cycles(period_cycles / 2);
+          time_step(0, longint'(cfg.period_ns) * 6 / 10);
+          wait_cycles(2 * period_cycles);
+          reg_read(RegCntLaunchSkipped, skips_after);
+          check(skips_after == skips_before + 1,
+                $sformatf("CNT_LAUNCH_SKIPPED rose from %0d to %0d on one step of 0.6 periods", skips_before,
+                          skips_after));
+        end
+        IrqFade: begin
+          wait_next_launch();
+          env.adc.source = jd_converter::SRC_ZERO;
+          wait_cycles(period_cycles);
+          env.adc.source = jd_converter::SRC_SYNTH;
+        end
+        IrqOverrange: begin
+          wait_next_launch();
+          reg_write(RegTrimXOffset, 32'h7FFF);
+          wait_cycles(period_cycles);
+          reg_write(RegTrimXOffset, 32'h0);
+        end
+        IrqTpErr: begin
+          // Lock the ramp checker on a ramp, then break the pattern
+          reg_write(RegTpCtrl, 32'h1);
+          env.adc.source = jd_converter::SRC_RAMP;
+          wait_cycles(100);
+          reg_expect(RegStatus, 32'h3 << 7, 32'h3 << 7);
+          env.adc.source = jd_converter::SRC_SYNTH;
+          wait_cycles(100);
+          reg_write(RegTpCtrl, 32'h0);
+        end
+        IrqIdle: begin
+          drain();
+          enable_and_arm(20000, t0_sec, t0_ns);
+        end
+        default: check(0, $sformatf("no trigger for IRQ bit %0d", source));
+      endcase
+    endtask
+
+    // Check irq_o against IRQ_STATUS and IRQ_ENABLE, retrying while an event lands between the reads
+    task check_irq_level(logic [31:0] enable, string what);
+      logic [31:0] first, second;
+      logic level;
+      for (int attempt = 0; attempt < 4; attempt++) begin
+        reg_read(RegIrqStatus, first);
+        wait_cycles(4);
+        level = env.irq;
+        reg_read(RegIrqStatus, second);
+        if (((first & enable) != 0) == ((second & enable) != 0)) begin
+          check(level === ((first & enable) != 0), $sformatf("%s: irq_o %b with IRQ_STATUS 0x%08h, IRQ_ENABLE 0x%08h",
+                                                             what, level, first, enable));
+          return;
+        end
+      end
+      check(0, $sformatf("%s: IRQ_STATUS kept changing", what));
+    endtask
+
+    task irq_poll(int unsigned source, longint unsigned budget, string what);
+      reg_poll(RegIrqStatus, 32'h1 << source, 32'h1 << source, budget, what);
+    endtask
+
+    // Raise one source masked, enable it, clear it and raise it again
+    task irq_sequence(int unsigned source, string name, jd_pulse_cfg cfg);
+      longint unsigned period_cycles = 64'(cfg.period_ns) * 8 / 15;
+      logic [31:0] bit_mask = 32'h1 << source;
+      logic [31:0] status;
+      $display("[%0d] IRQ %0d %s", env.cycle, source, name);
+      reg_write(RegIrqEnable, 32'h0);
+      reg_write(RegIrqStatus, bit_mask);
+      reg_read(RegIrqStatus, status);
+      check(!status[source], $sformatf("%s set again straight after a clear with no event", name));
+
+      // Raise it while masked
+      irq_trigger(source, cfg);
+      irq_poll(source, 4 * period_cycles, {name, " raised"});
+      wait_cycles(2 * period_cycles);
+      check_irq_level(32'h0, {name, " masked"});
+      check(env.irq === 1'b0, {name, ": irq_o high with IRQ_ENABLE 0"});
+
+      // Enable it
+      reg_write(RegIrqEnable, bit_mask);
+      check_irq_level(bit_mask, {name, " enabled"});
+      check(env.irq === 1'b1, {name, ": irq_o low with the source set and enabled"});
+
+      // Clear it
+      reg_write(RegIrqStatus, bit_mask);
+      reg_read(RegIrqStatus, status);
+      check(!status[source], $sformatf("%s still set after W1C, IRQ_STATUS 0x%08h", name, status));
+      check_irq_level(bit_mask, {name, " cleared"});
+      check(env.irq === 1'b0, {name, ": irq_o high after the clear"});
+
+      // Raise it again with the enable set
+      irq_trigger(source, cfg);
+      irq_poll(source, 4 * period_cycles, {name, " raised again"});
+      wait_cycles(8);
+      check(env.irq === 1'b1, {name, ": irq_o low after the second event"});
+      wait_cycles(2 * period_cycles);
+      reg_write(RegIrqStatus, bit_mask);
+      reg_write(RegIrqEnable, 32'h0);
+      wait_cycles(8);
+      check(env.irq === 1'b0, {name, ": irq_o high with every source masked"});
+    endtask
+
+    // Every interrupt of the sample path, memory, stream, scheduler and control in traffic
+    task test_irq();
+      jd_pulse_cfg cfg = base_cfg();
+      int unsigned sources[$];
+      string names[$];
+      logic [31:0] count;
+      cfg.win_length = 4096;
+      cfg.period_ns = 20000;
+      cfg.fade_thresh = 0;
+
+      // Select enough of the window for a stall in one trace to overflow the FIFO
+      cfg.trace_start = 0;
+      cfg.trace_count = 4000;
+      cfg.trace_stride = 1;
+      start_run(cfg, 1.0);
+      reg_write(RegIrqEnable, IrqMask);
+      reg_expect(RegIrqEnable, IrqMask);
+      sources = '{IrqApplied, IrqRejected, IrqArmRefused, IrqFade, IrqOverrange, IrqTpErr, IrqLate, IrqSkipped,
+                  IrqStale, IrqBerr, IrqDropped, IrqRerr, IrqHostLost, IrqTraceSkipped, IrqLaunchSkipped,
+                  IrqStepDisarm, IrqIdle};
+      names = '{"APPLIED", "REJECTED", "ARM_REFUSED", "FADE", "OVERRANGE", "TP_ERR", "LATE", "SKIPPED", "STALE",
+                "BERR", "DROPPED", "RERR", "HOST_LOST", "TRACE_SKIPPED", "LAUNCH_SKIPPED", "STEP_DISARM", "IDLE"};
+      wait_launch(1);
+      foreach (sources[i]) irq_sequence(sources[i], names[i], cfg);
+      drain();
+
+      // Check the counters behind the stream and memory sources for the granularity the specification gives
+      reg_read(RegCntSkipped, count);
+      check(count > 0 && count % 32 == 0,
+            $sformatf("CNT_SKIPPED %0d after two read stalls, expected whole bursts", count));
+      reg_read(RegCntLate, count);
+      check(count > 0, "CNT_LATE 0 after two read stalls");
+      reg_read(RegCntHostLost, count);
+      check(count > 0 && count % 8 == 0, $sformatf("CNT_HOST_LOST %0d, expected whole beats", count));
+      reg_read(RegCntTraceSkipped, count);
+      check(count > 0, "CNT_TRACE_SKIPPED 0 after two stalls across traces");
+    endtask
+
+`include "jd_tb_servo_tests.svh"
+
     task run_test(string name);
       case (name)
         "smoke": test_smoke();
@@ -671,10 +1278,21 @@
         "throughput_ideal": test_throughput(1);
         "dr1": test_dr1();
         "gauge": test_gauge();
-        "hostbp": test_hostbp();
+        "hostbp": test_hostbp(0);
+        "hostbp_select": test_hostbp(1);
         "corners": test_corners();
         "dr2": test_dr2();
         "dr6": test_dr6();
+        "servo_lock": test_servo_lock();
+        "midtrace": test_midtrace();
+        "random_cfg": test_random_cfg();
+        "counters": test_counters();
+        "reset_select": test_reset_select();
+        "reset_early_access": test_reset_early_access();
+        "irq": test_irq();
+        "win_overlap", "nco_retune": run_sample_test(name);
         default: check(0, {"unknown test ", name});
       endcase
     endtask
+
+`include "jd_tb_sample_tests.svh"

@@ -23,6 +23,19 @@ package jd_top_tests_pkg;
     longint time_ref;
     longint unsigned cycle_ref;
     longint time_t0;
+    jd_pulse_cfg period_of[$];
+
+    // Count the records of dropped write bursts, which the memory never logs, instead of failing on them
+    bit records_may_drop;
+    int unsigned missing_records;
+
+    // Expected content of every pulse modelled since the last arming
+    jd_expected model_log[$];
+    int unsigned rejected_sets;
+
+    // Interrupts that the errors of the counter test must raise
+    localparam int unsigned CounterIrqs[8] = '{IrqLate, IrqSkipped, IrqStale, IrqDropped, IrqRerr, IrqBerr, IrqFade,
+                                               IrqOverrange};
     longint launch_core[$];
     string dump_dir;
     longint ref_interval_ns;

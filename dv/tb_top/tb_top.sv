@@ -114,6 +114,7 @@ module tb_top;
   always @(posedge bus.clk) begin
     if (tests != null) begin
       env = tests.env;
+      env.irq = irq;
       env.tick(!bus.rst_n, pready, prdata, pslverr, axi_req, axis, launch_word, pps_out);
       adc_x <= env.adc_x;
       adc_y <= env.adc_y;
