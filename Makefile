@@ -12,6 +12,20 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 --output-split 20000 \
 	-CFLAGS -O1 -j 4
 
+# Compile through ccache when it is installed
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE := $(shell command -v ccache 2> /dev/null)
+endif
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+
+# With SPLIT_BUILD=1, compile each generated C++ file on its own. Verilator otherwise compiles
+# one file that includes all the others, which costs less for a single build but gives ccache
+# nothing to reuse when a mutant changes one RTL line.
+ifeq ($(SPLIT_BUILD),1)
+VERILATOR_FLAGS += -MAKEFLAGS VM_PARALLEL_BUILDS=1
+endif
+
 .PHONY: all lint elab test model formal synth pnr mutants clean help
 all: lint elab test
 
@@ -57,7 +71,7 @@ test:
 	@bash dv/scripts/summary.sh $(BUILD)/runs $(RUNS)
 
 $(BUILD)/runs/%.result:
-	@bash dv/scripts/run.sh $* $(BUILD)/sim/$($*_BUILD)/V$($*_BUILD) "$($*_ARGS)" "$($*_XFAIL)" \
+	@RUN_TIMEOUT=$(or $($*_TIMEOUT),1500) bash dv/scripts/run.sh $* $(BUILD)/sim/$($*_BUILD)/V$($*_BUILD) "$($*_ARGS)" "$($*_XFAIL)" \
 	  '$($*_POST)' $(BUILD)/runs
 
 # Single run by name: make run-NAME

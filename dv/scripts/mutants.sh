@@ -8,24 +8,34 @@
 set -uo pipefail
 out=$(realpath -m "${1:-build/mutants}")
 table=dv/mutants.tsv
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$out"
+
 [ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
 
-run_one() {
+# Share one compiler cache across the copies, so each mutant recompiles only what its line changed
+export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
+if command -v ccache > /dev/null; then
+  export SPLIT_BUILD=1
+else
+  echo "== mutants: ccache not installed, so every mutant builds its bench in full"
+fi
+
+# Build and run one mutant, printing its result line
+mutant_result() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 out=$7
   local copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
   if ! python3 dv/scripts/mutant_apply.py apply "$copy/$file" "$line" "$old" "$new" > "$out/$id.apply.log"; then
-    echo "$id ERROR line gone ($file:$line)" > "$out/$id.result"
+    echo "$id ERROR line gone ($file:$line)"
     return
   fi
   local build
   build=$(make -C "$copy" -s --no-print-directory "print-build-$test")
   if ! make -C "$copy" --no-print-directory BUILD=build "build/sim/$build/V$build" > "$out/$id.build.log" 2>&1; then
-    echo "$id ERROR build failed" > "$out/$id.result"
+    echo "$id ERROR build failed"
     return
   fi
   mkdir -p "$copy/build/runs"
@@ -35,16 +45,39 @@ run_one() {
   case $status in
     FAIL)
       if grep -q "wall-clock time-out" "$copy/build/runs/$test.log"; then
-        echo "$id ERROR wall-clock time-out" > "$out/$id.result"
+        echo "$id ERROR wall-clock time-out"
       else
-        echo "$id KILLED by $test" > "$out/$id.result"
+        echo "$id KILLED by $test"
       fi ;;
-    PASS) echo "$id SURVIVED $test" > "$out/$id.result" ;;
-    *) echo "$id ERROR run status $status" > "$out/$id.result" ;;
+    PASS) echo "$id SURVIVED $test" ;;
+    *) echo "$id ERROR run status $status" ;;
   esac
   rm -rf "$copy/build/sim"
 }
-export -f run_one
+
+# Record the result and print it as soon as the mutant finishes
+run_one() {
+  local id=$1 out=$7
+  local started=$SECONDS
+  mutant_result "$@" > "$out/$id.result"
+  echo "$(cat "$out/$id.result") ($((SECONDS - started)) s)"
+}
+export -f mutant_result run_one
+
+# Build every bench that a mutant needs once, unchanged, to fill the cache
+if [ "${SPLIT_BUILD:-0}" = 1 ]; then
+  builds=$(tail -n +2 "$table" | awk -F'\t' '$7 != "pending" { print $7 }' | sort -u |
+    while read -r test; do make -s --no-print-directory "print-build-$test"; done | sort -u)
+  echo "== mutants: fill the compiler cache with" $builds
+  started=$SECONDS
+  if ! make --no-print-directory -j"$jobs" BUILD="$out/base" \
+    $(for b in $builds; do echo "$out/base/sim/$b/V$b"; done) > "$out/base.log" 2>&1; then
+    tail -40 "$out/base.log"
+    echo "mutants: the unchanged benches do not build"
+    exit 1
+  fi
+  echo "== mutants: cache filled in $((SECONDS - started)) s"
+fi
 
 echo "== mutants: deliberate test bugs from $table"
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test waiver; do
@@ -55,6 +88,7 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test wai
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$out"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
+echo "== mutants: summary"
 killed=0 survived=0 errors=0 pending=0 waived=0
 while IFS=$'\t' read -r id file line kind old new test waiver; do
   [ "$id" = id ] && continue

@@ -4,12 +4,13 @@ set -u
 name=$1 bin=$2 args=$3 xfail=$4 post=$5 dir=$6
 log=$dir/$name.log
 echo "== run $name"
+started=$SECONDS
 status=FAIL
 if [ ! -x "$bin" ]; then
   echo "missing binary $bin" > "$log"
 else
   # shellcheck disable=SC2086
-  timeout 1500 "$bin" +verilator+rand+reset+2 +verilator+seed+7 $args +dump_dir=$dir/$name > "$log" 2>&1
+  timeout "${RUN_TIMEOUT:-1500}" "$bin" +verilator+rand+reset+2 +verilator+seed+7 $args +dump_dir=$dir/$name > "$log" 2>&1
   rc=$?
   [ $rc -eq 124 ] && echo "run.sh: wall-clock time-out" >> "$log"
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q -E "^(TEST FAILED|%Error|%Fatal)" "$log"; then
@@ -26,6 +27,7 @@ if [ -n "$xfail" ]; then
   if [ $status = PASS ]; then status=XPASS; else status=XFAIL; fi
 fi
 echo "$status" > "$dir/$name.result"
-echo "== $name: $status"
+echo "$((SECONDS - started))" > "$dir/$name.time"
+echo "== $name: $status ($((SECONDS - started)) s)"
 [ $status = FAIL ] && tail -20 "$log"
 exit 0

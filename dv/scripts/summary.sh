@@ -6,7 +6,8 @@ shift
 pass=0 fail=0 xfail=0 xpass=0
 for name in "$@"; do
   status=$(cat "$dir/$name.result" 2>/dev/null || echo FAIL)
-  printf '%-32s %s\n' "$name" "$status"
+  seconds=$(cat "$dir/$name.time" 2>/dev/null || echo "?")
+  printf '%-32s %-6s %6s s\n' "$name" "$status" "$seconds"
   case $status in
     PASS) pass=$((pass + 1)) ;;
     XFAIL) xfail=$((xfail + 1)) ;;
