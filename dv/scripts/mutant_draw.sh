@@ -1,13 +1,16 @@
 #!/usr/bin/env bash
 # Draw mutant lines once and append them to the mutant table
 #
-# Usage: mutant_draw.sh COUNT TABLE. Half the lines are drawn with shuf from
-# control logic (conditions, state, handshakes) and half from the datapath.
+# Usage: mutant_draw.sh COUNT TABLE [FILE_PATTERN]. Half the lines are drawn with
+# shuf from control logic (conditions, state, handshakes) and half from the
+# datapath. A pattern limits the draw to the matching RTL files, so that a unit
+# that joins later adds its share of rows.
 # Each line gets the first operator of the fixed list in mutant_apply.py that
 # it contains outside a non-blocking assignment arrow. Rows are only appended.
 set -euo pipefail
 count=${1:-30}
 table=${2:-dv/mutants.tsv}
+pattern=${3:-.}
 here=$(dirname "$0")
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
@@ -16,7 +19,7 @@ head -c 65536 < <(yes jackdaw-das-mutants) > "$work/seed"
 # List the RTL files of the units, without packages, wrappers and tables
 grep -v '^#' rtl/jd_top.f \
   | grep -v -e jd_pkg -e _pkg.sv -e jd_top.sv -e jd_ram_sp -e jd_rst_sync -e jd_dc_sine_table \
-  > "$work/files"
+  | grep -E -e "$pattern" > "$work/files"
 
 # Keep executable lines that one operator of the list can change
 while read -r file; do
