@@ -9,6 +9,7 @@ class jd_vcxo;
   // Nominal bin of 1.875 ns / 8
   localparam real BinNs = 0.234375;
 
+  real bin_ns;
   real offset;
   real slope;
   int unsigned center;
@@ -24,6 +25,7 @@ class jd_vcxo;
   function new(longint unsigned seed, real offset, real slope_per_lsb, int unsigned center_word,
                real walk_sigma);
     rng = new(seed);
+    bin_ns = BinNs;
     this.offset = offset;
     slope = slope_per_lsb;
     center = center_word;
@@ -36,11 +38,11 @@ class jd_vcxo;
   endfunction
 
   function real true_at(real pos);
-    return seg_true + (pos - seg_pos) * BinNs / (1.0 + freq);
+    return seg_true + (pos - seg_pos) * bin_ns / (1.0 + freq);
   endfunction
 
   function real pos_at(real true_ns);
-    return seg_pos + (true_ns - seg_true) * (1.0 + freq) / BinNs;
+    return seg_pos + (true_ns - seg_true) * (1.0 + freq) / bin_ns;
   endfunction
 
   // Start a new segment at pos with the current tuning

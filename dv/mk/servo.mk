@@ -79,6 +79,15 @@ RUNS += servo_ts_carry
 servo_ts_carry_BUILD := servo
 servo_ts_carry_ARGS := +test=ts_carry +seed=53 +ref_interval=100000 +des_latency=0 +max_cycles=2000000
 
+# Acquisition drift of exactly half an interval, with a 2 ns addend so that the edges fall on whole bins
+RUNS += servo_acq_half
+servo_acq_half_BUILD := servo
+servo_acq_half_ARGS := +test=acq_half +seed=54 +ref_interval=50000 +addend_ns=2 +offset=zero +walk_ppb=0 +max_cycles=300000
+
+RUNS += servo_acq_half_neg
+servo_acq_half_neg_BUILD := servo
+servo_acq_half_neg_ARGS := +test=acq_half_neg +seed=55 +ref_interval=50000 +addend_ns=2 +offset=zero +walk_ppb=0 +max_cycles=300000
+
 # Top level: flags, counters and a reference loss at 100 us, and lock at 1 ms (about 6e6 cycles when it locks)
 RUNS += servo_top_flags
 servo_top_flags_BUILD := top

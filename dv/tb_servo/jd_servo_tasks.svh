@@ -1,8 +1,8 @@
 // Servo bench tasks
 
-    // Product addend of 1.875 ns
-    localparam logic [AddendNsWidth-1:0] AddendNs = 4'd1;
-    localparam logic [FracWidth-1:0] AddendFrac = 32'hE000_0000;
+    // Addend, 1.875 ns unless a whole number of ns is given
+    logic [AddendNsWidth-1:0] addend_ns;
+    logic [FracWidth-1:0] addend_frac;
 
     // Reference pulse width at the pin
     localparam real RefWidthNs = 2000.0;
@@ -17,6 +17,12 @@
       if (!$value$plusargs("des_latency=%d", des_latency)) des_latency = 13;
       if (!$value$plusargs("ref_interval=%d", ref_interval_ns)) ref_interval_ns = 1_000_000;
       if (!$value$plusargs("walk_ppb=%f", walk_ppb)) walk_ppb = 0.05;
+      if ($value$plusargs("addend_ns=%d", addend_ns)) begin
+        addend_frac = '0;
+      end else begin
+        addend_ns = 4'd1;
+        addend_frac = 32'hE000_0000;
+      end
       rng = new(seed);
 
       // Draw the initial offset, or take an end of the range
@@ -48,6 +54,9 @@
     function void build_plant(real phase_ns);
       plant = new(seed + 11, offset_ppm * 1.0e-6, jd_servo_model::DacSlope, jd_servo_model::DacCenter, walk_ppb * 1.0e-9, phase_ns,
                   real'(ref_interval_ns), RefWidthNs, des_latency, ser_latency);
+
+      // Take the addend as the nominal time per cycle, so a bin of the pins lasts a bin of the block
+      plant.vcxo.bin_ns = (real'(addend_ns) + real'(addend_frac) / 4294967296.0) / 8.0;
     endfunction
 
     function void check(bit condition, string what);
@@ -62,8 +71,8 @@
       tb_regs_t tb;
       servo_regs_t sr;
       tb = '0;
-      tb.addend.ns = AddendNs;
-      tb.addend.frac = AddendFrac;
+      tb.addend.ns = addend_ns;
+      tb.addend.frac = addend_frac;
       tb.ref_interval = NsWidth'(ref_interval_ns);
       tb.pps_width = 16'd4267;
       tb.ser_latency = ExtLatencyWidth'(ser_latency);
@@ -230,7 +239,7 @@
     // Start the model's time on one reading of the time base
     task calibrate_model();
       @(negedge bus.clk);
-      model.configure(bus.servo_regs, ref_interval_ns, jd_servo_model::tu_t'({AddendNs, AddendFrac}));
+      model.configure(bus.servo_regs, ref_interval_ns, jd_servo_model::tu_t'({addend_ns, addend_frac}));
       model.calibrate(bus.cycle, tai_to_tu(bus.time_now));
       model_on = 1;
     endtask

@@ -547,6 +547,100 @@
                  bus.cycle, launch_pin.size(), launch_skips, longint'(step_to_tu(servo_steps[0]) >>> 32));
     endtask
 
+    // Acquisition pair that drifts by exactly half an interval, upward (wrapped) or downward (kept)
+    task test_acq_half(bit upward);
+      longint interval = ref_interval_ns;
+      longint half16 = interval <<< 15;
+      longint start_ns;
+      longint phase;
+      longint e16[2];
+      longint drift;
+      longint integ;
+      longint expected;
+      longint limit;
+      jd_servo_model::tu_t ts;
+      longint arrival;
+      int h;
+      int first_ts;
+
+      // Need whole bins on the pins and a plant without drift
+      check(addend_frac == 0 && interval % 4 == 0 && offset_ppm == 0.0 && walk_ppb == 0.0,
+            "the half-interval case needs a whole ns addend, R a multiple of 4 ns, no offset and no walk");
+      if (failures > 0) return;
+      reset_block(8);
+
+      // Load gains that keep the correction away from the clamps
+      @(negedge bus.clk);
+      bus.servo_regs.kp = 16'd16384;
+      bus.servo_regs.ki = 16'd2048;
+      bus.servo_regs.kp_shift = 5'd4;
+      bus.servo_regs.ki_shift = 5'd4;
+      bus.servo_regs.freq_gain = 16'd1;
+      bus.servo_regs.freq_shift = 5'd4;
+      bus.servo_regs.avg_log2 = 4'd4;
+      bus.servo_regs.lock_thresh = 16'd256;
+      bus.servo_regs.lock_count = 8'd8;
+      bus.servo_regs.loss_count = 8'd3;
+      bus.servo_regs.accept_win = 16'd100;
+      bus.servo_regs.glitch_min = 8'd8;
+      wait_cycles(100);
+      calibrate_model();
+
+      // Put every new edge a quarter interval before a boundary of the block's time
+      check((model.time_at(0) & 64'hFFFF_FFFF) == 0, "block time of pin bin 0 is not a whole ns");
+      start_ns = longint'(model.time_at(0) >>> 32);
+      phase = longint'($ceil(plant.ref_pps.phase_ns));
+      phase += (((-interval / 4 - start_ns - phase) % interval) + interval) % interval;
+      h = plant.ref_pps.next_index;
+
+      // Start each edge 0.1 ns before its bin, because the plant maps a pulse that is still high again on a
+      // DAC frame, and an edge exactly on a bin start can then move to the next bin by rounding
+      plant.ref_pps.phase_ns = real'(phase) - 0.1;
+      ref_phase_ns = plant.ref_pps.phase_ns;
+
+      // Move one edge of the pair half an interval late
+      if (upward) plant.ref_pps.move_ns[h+2] = real'(interval / 2);
+      else plant.ref_pps.move_ns[h+1] = real'(interval / 2);
+      $display("[%0d] reference phase %0d ns from edge %0d, edge %0d moved by %0d ns", bus.cycle, phase, h,
+               upward ? h + 2 : h + 1, interval / 2);
+
+      // Start the loop between edge h and edge h + 1
+      predict_edge(h, ts, arrival);
+      if (arrival + 50 > bus.cycle) wait_cycles(arrival + 50 - bus.cycle);
+      first_ts = ts_values.size();
+      loop_enable(1);
+      $display("[%0d] loop on after the timestamp of edge %0d", bus.cycle, h);
+
+      // Wait for the acquisition pair
+      limit = bus.cycle + 4 * interval;
+      while (ts_values.size() < first_ts + 2 && bus.cycle < limit) wait_cycles(500);
+      check(ts_values.size() >= first_ts + 2, "acquisition pair not timestamped");
+      if (ts_values.size() < first_ts + 2) return;
+      wait_cycles(3000);
+
+      // Drift of the pair against the boundary
+      for (int i = 0; i < 2; i++) e16[i] = longint'(model.error_tu(tai_to_tu(ts_values[first_ts+i])) >>> 16);
+      drift = e16[1] - e16[0];
+      $display("[%0d] acquisition edges at %0d and %0d (2^-16 ns), drift %0d, half interval %0d", bus.cycle,
+               e16[0], e16[1], drift, half16);
+      check(drift == (upward ? half16 : -half16),
+            $sformatf("drift %0d, expected %0d", drift, upward ? half16 : -half16));
+
+      // Both drifts become -R·2^15 because the wrap takes D >= R·2^15 and leaves D = -R·2^15
+      integ = longint'(jd_servo_model::DacCenter) <<< 16;
+      integ -= 256 * model.round_shift(longint'(bus.servo_regs.freq_gain) * -half16, int'(bus.servo_regs.freq_shift));
+      expected = model.clamp(model.clamp(integ, 0, jd_servo_model::IMax) >>> 16, 0, jd_servo_model::WordMax);
+      check(plant.dac_words.size() >= 1, "no DAC frame after the frequency correction");
+      if (plant.dac_words.size() >= 1) begin
+        $display("[%0d] first loop word 0x%05h, expected 0x%05h", bus.cycle, plant.dac_words[0], expected);
+        check(longint'(plant.dac_words[0]) == expected,
+              $sformatf("word 0x%05h after the frequency correction, expected 0x%05h", plant.dac_words[0], expected));
+      end
+      check(model.dac_words.size() >= 1 && model.dac_words[0].value == expected,
+            "model's word after the frequency correction differs from the formula");
+      check(servo_steps.size() == 1, $sformatf("%0d servo steps, expected one", servo_steps.size()));
+    endtask
+
     task run_test(string name);
       case (name)
         "plant": test_plant();
@@ -562,6 +656,8 @@
         "toggle": test_toggle();
         "phase_jump": test_phase_jump();
         "ts_carry": test_ts_carry();
+        "acq_half": test_acq_half(1);
+        "acq_half_neg": test_acq_half(0);
         default: check(0, {"unknown test ", name});
       endcase
     endtask
