@@ -55,7 +55,7 @@ define build_rule
 $(BUILD)/sim/$(1)/V$(1): FORCE
 	@mkdir -p $(BUILD)/sim/$(1)
 	@echo "== build $(1)"
-	@$(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(BUILD)/sim/$(1) -f dv/builds/$(1).f \
+	@$(VERILATOR) $(VERILATOR_FLAGS) $($(1)_VFLAGS) -Mdir $(BUILD)/sim/$(1) -f dv/builds/$(1).f \
 	  --top-module $($(1)_TOP) -o V$(1) > $(BUILD)/sim/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/sim/$(1)/build.log; exit 1; }
 endef

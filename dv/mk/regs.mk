@@ -11,6 +11,9 @@ regs_top_POST :=
 # Control unit with its neighbours modelled in the bench
 BUILDS += regs_unit
 regs_unit_TOP := tb_regs_unit
+# Build without optimization: the bench's long test tasks are inlined at every call, and
+# optimizing that code took over six minutes for a run of seconds
+regs_unit_VFLAGS := -O0 -CFLAGS -O0
 
 RUNS += regs_unit
 regs_unit_BUILD := regs_unit
