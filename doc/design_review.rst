@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The last column names the test or run that covers the case. A run named there is a ``make test`` run unless another target is given, and its result is in the README.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The last column names the test or run that covers the case. A run named there is a ``make test`` run unless another target is given, and its result is in the README.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - DR-3
      - A persistent write error or a write stall longer than the buffer let the 4-bit tag alias after 16 failed writes, so a 17-pulse-old record was accepted.
      - high
-     - A 4,096-bit failed-write map, set on drop or B error and cleared on OKAY. A read of a marked burst is stale whatever its tag.
+     - A 4,096-bit failed-write map, set on drop or B error and cleared on OKAY. A read of a marked burst is stale whatever its tag. The map is one RAM macro behind a read-modify-write queue.
      - ``streamer_dr3_slverr``, ``streamer_dr3_awready``
    * - DR-4
      - A forward step of 0.6 P shortened a launch interval below the round trip, and a step of 2.5 P left the countdown negative and launched on consecutive cycles.
@@ -61,12 +61,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A trace selection reaching past the window left samples due at the end of the pulse, so the packer misframed or hung.
      - medium
      - APPLY rejects count 0, stride 0 and start + (count - 1)·stride ≥ length. The packer closes every started trace before the next header, with an assertion.
-     - ``apply_checks``
+     - ``apply_checks``, and the selections of ``top_random_cfg``, ``top_random_cfg_b`` and ``top_midtrace`` with every trace framed and scoreboarded
    * - DR-11
      - The lock and time-error target needs 230 intervals, which at 1 s is 1.2·10^11 cycles, and below 1 ms the offset drifts less than one bin per interval.
      - medium
      - The target is measured in the servo testbench at a 1 ms interval, lock within 30 intervals is checked at the top level at 1 ms, and the 1 s interval is not simulated.
-     - Not built yet: the servo loop is a later feature (known issue).
+     - ``make run-servo_lock_max``, ``run-servo_lock_min``, ``run-servo_lock_s33`` and ``run-servo_lock_s34`` (230 intervals at 1 ms, ±2 ppm and random walk, by name), ``servo_lock_short_max`` and ``servo_lock_short_min`` in ``make test``, and ``servo_top_lock`` at the top level. The CI time is in the README.
    * - DR-12
      - A write-stall run longer than about 190 cycles filled a 2 KB write buffer and dropped bursts at ordinary refresh lengths.
      - medium
@@ -107,3 +107,38 @@ The architecture was reviewed before design work by reviewers who had only the r
      - high
      - A drop of a burst marks any older pending write of that burst as superseded, and a superseded write's OKAY leaves the bit set.
      - ``streamer_superseded``, ``streamer_superseded_aw``
+   * - R3-1
+     - Two armings with identical stimulus gave different outputs, seen first in the bins whose gauge partner lay in bins 0 to 3 of the window.
+     - low
+     - The cause was the gauge bench: its wait before releasing reset raced the clock, so the second arming started one cycle later in the carrier period. The bench now waits on the falling edge and checks that both armings saw the same converter codes. No design change.
+     - ``gauge_dr2``
+   * - R3-2
+     - A pulse that changed the NCO increment, with its window less than about 53 cycles after its launch, gave the next pulse's first bins an unflagged phase-step error of up to 52 mrad, because the filters stream across the pulse boundary.
+     - medium
+     - For a pulse whose increment differs from the previous pulse's, bins 0 to 26 store zero samples, so the next pulse reports them faded and counts them.
+     - ``nco_retune_off0``, ``nco_retune_off2``
+   * - R3-3
+     - A launch whose window would overlap the previous one, reachable through a large addend or a commanded step, was ignored by the capture and stopped the simulation on an assertion.
+     - medium
+     - The capture refuses the launch, with no window, records or trace for it, and counts it (CNT_WIN_OVERLAP, IRQ WIN_OVERLAP). The next pulse's bins are SKIPPED, and the pulse after it is normal.
+     - ``win_overlap``, ``win_pending``
+   * - R3-4
+     - STATUS.STEP_BUSY was sampled in the setup cycle, so a CMD.STEP accepted while a servo step started was dropped by the time base.
+     - medium
+     - An accepted CMD.STEP is held until the time base takes it, and a servo step that meets a busy time base is held in one slot.
+     - ``step_busy_hold``
+   * - R3-5
+     - A reference edge within three cycles of a step was timestamped partly in the old time scale.
+     - medium
+     - The timestamp uses the time of the edge's own cycle, so a step takes part in it exactly when it took effect at or before that cycle.
+     - ``ref_step_edge``, ``servo_ts_carry``
+   * - R3-6
+     - A step that arrived while the scheduler added periods for passed grid points was applied late, and the grid point decided then was skipped.
+     - medium
+     - The step is applied before the period added for a passed grid point, and a range check refuses a step that would overflow the countdown.
+     - ``step_catchup``
+   * - R3-7
+     - A change of ADDEND, SER_LATENCY or DES_LATENCY while armed was not applied to the running countdown.
+     - medium
+     - Writes to these registers are refused with PSLVERR while the scheduler is armed or an ARM is in progress.
+     - ``armed_latency``, ``regs_unit``

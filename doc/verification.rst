@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block has one transaction-level reference model in real arithmetic, written from the interface specification by engineers who did not read the RTL. Its scoreboard compares every trace, header and trailer at the top level. The phase demodulator and the state streamer also have testbenches of their own, because their corner cases are hard to reach from the ports. Everything else is verified at the top level. Every test is self-checking, runs on a fixed seed from a random initial state (``+verilator+rand+reset+2``) with assertions enabled, and ends with ``TEST PASSED`` or ``TEST FAILED``. ``make test`` runs them all and prints one line per run and a closing count.
+The block has one transaction-level reference model in real arithmetic, written from the interface specification by engineers who did not read the RTL. Its scoreboard compares every trace, header and trailer at the top level. The phase demodulator, the state streamer and the PPS servo with the time base also have testbenches of their own, because their corner cases are hard to reach from the ports or need long runs. Everything else is verified at the top level. Every test is self-checking, runs on a fixed seed from a random initial state (``+verilator+rand+reset+2``) with assertions enabled, and ends with ``TEST PASSED`` or ``TEST FAILED``. ``make test`` runs them all and prints one line per run and a closing count.
 
 Testbenches
 -----------
@@ -24,6 +24,8 @@ Testbenches
      - The phase demodulator alone against a real-arithmetic model.
    * - ``tb_streamer``
      - The state streamer alone with an AXI4 memory model and a record scoreboard.
+   * - ``tb_servo``
+     - The PPS servo with the time base and the pulse scheduler, and the timing plant: a VCXO with a DAC receiver, initial offset, tuning slope and random walk, a reference PPS source through a deserializer model with 234 ps bins and a latency, and a serializer at the output PPS. A transaction-level servo model from the specification predicts the timestamps, steps, DAC words, flags and events.
    * - ``tb_gauge``
      - The gauge filter and trace packer at the top level, reusing the ``tb_top`` environment, with a bit-exact gauge model fed from the records that the block reads and writes.
 
@@ -88,11 +90,35 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - Reset values, access types, write masks, PSTRB, PSLVERR on unmapped and misaligned addresses, W1C, counters, the APPLY and ARM pipeline, the ring, and an access in the first cycle after reset.
    * - ``demod_random``, ``demod_random_seed2``, ``demod_corners``
      - Phase step and magnitude against real arithmetic, steps of exactly ±π, z = 0, magnitudes at the threshold, wrap of the unwrapped phase, every record status, a reset in mid-traffic.
+   * - ``servo_lock_short_max``, ``servo_lock_short_min``, and by name ``servo_lock_max``, ``servo_lock_min``, ``servo_lock_s33``, ``servo_lock_s34``
+     - Lock within 30 reference intervals at 1 ms, then output PPS minus reference PPS at the plant's pins below 150 ps RMS and 500 ps peak, over 20 intervals in ``make test`` and over 200 intervals by name, at both ends of the ±2 ppm range and at two drawn offsets.
+   * - ``servo_missing``, ``servo_doubled``, ``servo_glitch``, ``servo_outside``
+     - A missing, doubled, glitched and out-of-window reference edge, each counted with its interrupt and handled as the specification states, against the servo model.
+   * - ``servo_holdover``
+     - Reference loss into holdover, drift against the averaged word, the return of the reference and relock.
+   * - ``servo_rollover_forward``, ``servo_rollover_backward``, ``servo_ts_carry``
+     - The acquisition step next to a seconds rollover, and a timestamp whose correction carries it into the next second.
+   * - ``servo_step_launch``, ``servo_toggle``, ``servo_phase_jump``, ``servo_plant``
+     - A servo step during pulse windows with every launch on the grid, the loop switched off and on mid-run, a phase jump that makes the servo reacquire, and the plant alone.
+   * - ``servo_acq_half``, ``servo_acq_half_neg``
+     - The acquisition frequency difference exactly at plus and minus half an interval, at a 2 ns addend, with the DAC word checked against the formula.
+   * - ``servo_top_flags``, ``servo_top_lock``
+     - At the top level: the header flags and servo counters through a reference loss at 100 us, and lock within 30 intervals at 1 ms with traces flowing.
+   * - ``step_busy_hold``, ``ref_step_edge``, ``step_catchup``, ``armed_latency``, ``launch_residual``
+     - A CMD.STEP held until the time base takes it, reference edges placed around a step, a step while the scheduler catches up, latency and addend writes refused while armed and applied when disarmed, and the launch residual on every launch.
+   * - ``top_random_cfg``, ``top_random_cfg_b``, ``top_midtrace``, ``top_hostbp_select``
+     - Random selection, averaging, gauge, output mode and high-pass settings at every pulse boundary, configuration changes written mid-trace (including the period), and host backpressure with a selection, with every trace scoreboarded.
+   * - ``top_counters``, ``top_irq``
+     - Every counter against the model's count with traffic and injected errors, and every interrupt raised, masked, cleared and raised again with ``irq_o``.
+   * - ``top_reset_select``, ``top_reset_early_access``
+     - Reset in mid-traffic with a selection on and the partners reset too, and an APB access set up in the first cycle after reset.
+   * - ``win_overlap``, ``win_pending``, ``nco_retune_off0``, ``nco_retune_off2``
+     - A launch whose window would overlap the previous one, refused and counted, and an NCO increment change with the window at the smallest offsets, with the head bins flagged.
 
 Protocol models and formal
 --------------------------
 
-``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the bounded SymbiYosys check of the streamer. The streamer model section of the design document gives their sizes, properties, depths and results.
+``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the bounded SymbiYosys checks of the streamer and of its failed-write map. The streamer model section of the design document gives their sizes, properties, depths and results.
 
 Mutants
 -------

@@ -139,7 +139,7 @@ regs_top    ``make run-regs_top``      PASS, 4,148 checks, two wait states on th
 regs_unit   ``make run-regs_unit``     PASS, 8,772 checks, 22 random sets accepted and 98 rejected
 ==========  =========================  ==================================================
 
-Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench, because a train of 2^32 events does not fit in a test run. The top-level run cannot raise events through the ports while the other units are idle, so it checks counters only for their reset value and clearing.
+Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench, because a train of 2^32 events does not fit in a test run. The register run at the top level checks the counters for their reset value and clearing, and the top-level runs ``top_counters`` and ``top_irq`` raise the events with traffic and compare every count with the reference model.
 
 Known issues
 ------------
@@ -148,4 +148,3 @@ Known issues
 * An ARM refused for ENABLE, STATUS.ARMED or the scheduler's T0 range reports reason 0, because the register map defines reason bits for the four checks only.
 * The idle hold of 512 cycles rests on the sample path from the capture to the packer being shorter than that. No test measures that latency against the hold yet.
 * The timing of the one-hot read decode, of the counter read in the access cycle and of the check pipeline has not been measured by ``make synth`` yet. The counter read leaves one AND-OR level between the counter flip-flops and ``prdata_o``, which the output delay of the APB port must absorb.
-* STEP_BUSY is sampled in the setup cycle, so a step started by the servo in the access cycle of CMD.STEP is not seen. The servo loop is not part of this release.
