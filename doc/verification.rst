@@ -108,8 +108,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - A CMD.STEP held until the time base takes it, reference edges placed around a step, a step while the scheduler catches up, latency and addend writes refused while armed and applied when disarmed, and the launch residual on every launch.
    * - ``top_random_cfg``, ``top_random_cfg_b``, ``top_midtrace``, ``top_hostbp_select``
      - Random selection, averaging, gauge, output mode and high-pass settings at every pulse boundary, configuration changes written mid-trace (including the period), and host backpressure with a selection, with every trace scoreboarded.
-   * - ``top_counters``, ``top_irq``
-     - Every counter against the model's count with traffic and injected errors, and every interrupt raised, masked, cleared and raised again with ``irq_o``.
+   * - ``top_counters``, ``top_irq``, ``servo_top_irq``, ``win_pending_irq``
+     - Every counter against the model's count with traffic and injected errors, and every interrupt raised, masked, cleared and raised again with ``irq_o``: ``top_irq`` for 17 sources, ``servo_top_irq`` for the servo's nine (shaped, doubled, late and missing reference edges and a reference loss with relock) and ``win_pending_irq`` for WIN_OVERLAP.
    * - ``top_reset_select``, ``top_reset_early_access``
      - Reset in mid-traffic with a selection on and the partners reset too, and an APB access set up in the first cycle after reset.
    * - ``win_overlap``, ``win_pending``, ``nco_retune_off0``, ``nco_retune_off2``

@@ -15,3 +15,7 @@ nco_retune_off2_ARGS := +seed=43 +test=nco_retune +win_offset=2 +max_cycles=2000
 RUNS += win_pending
 win_pending_BUILD := top
 win_pending_ARGS := +seed=44 +test=win_overlap +win_pending=1 +max_cycles=200000
+
+RUNS += win_pending_irq
+win_pending_irq_BUILD := top
+win_pending_irq_ARGS := +seed=45 +test=win_overlap +win_pending=1 +irq_protocol +max_cycles=300000

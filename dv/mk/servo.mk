@@ -93,6 +93,11 @@ RUNS += servo_top_flags
 servo_top_flags_BUILD := top
 servo_top_flags_ARGS := +seed=51 +test=servo_lock +servo_loss +ref_interval=100000 +max_cycles=3000000
 
+# Top level: raise, mask, clear and raise again every servo interrupt at 100 us, with shaped reference edges
+RUNS += servo_top_irq
+servo_top_irq_BUILD := top
+servo_top_irq_ARGS := +seed=56 +test=servo_irq +ref_interval=100000 +max_cycles=8000000
+
 RUNS += servo_top_lock
 servo_top_lock_BUILD := top
 servo_top_lock_ARGS := +seed=52 +test=servo_lock +ref_interval=1000000 +max_cycles=18000000

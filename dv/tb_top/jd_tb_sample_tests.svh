@@ -56,6 +56,9 @@
       reg_write(RegIrqStatus, 32'hFFFF_FFFF);
       reg_write(RegCntWinOverlap, 0);
       enable_and_arm(20000, t0_sec, t0_ns);
+
+      // Run the interrupt protocol on the refusals while the launches go on
+      if ($test$plusargs("irq_protocol")) irq_group('{IrqWinOverlapBit}, '{"WIN_OVERLAP"}, -1, 40000);
       wait_launch(launches - 1);
 
       // Disarm, then let the last window close before the drain

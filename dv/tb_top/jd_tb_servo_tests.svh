@@ -230,3 +230,183 @@
       drain();
       foreach (servo.trace[i]) if (i < 40) $display("%s", servo.trace[i]);
     endtask
+
+    // Servo interrupt bits
+    localparam int unsigned IrqRefLoss = 15;
+    localparam int unsigned IrqGlitch = 16;
+    localparam int unsigned IrqDoubled = 17;
+    localparam int unsigned IrqMissing = 18;
+    localparam int unsigned IrqOutside = 19;
+    localparam int unsigned IrqLockLost = 21;
+    localparam int unsigned IrqTsNew = 24;
+    localparam int unsigned IrqRefReturn = 25;
+
+    // Shift of the late edge, well outside the 100 ns acceptance window
+    localparam real OutsideShiftBins = 2133.0;
+
+    // Offset of the second edge, inside the acceptance window and past the front end's dead time
+    localparam real DoubledOffsetBins = 256.0;
+
+    // Pin position of the reference source in the current cycle
+    function real ref_position();
+      return real'(8 * longint'(env.cycle)) - real'(env.pps_ref.latency);
+    endfunction
+
+    // Pin position of the first reference edge after a position
+    function real ref_next_edge(real position);
+      real interval = env.pps_ref.interval_bins;
+      return env.pps_ref.first_edge + interval * ($floor((position - env.pps_ref.first_edge) / interval) + 1.0);
+    endfunction
+
+    task ref_wait_until(real position);
+      while (ref_position() < position) wait_cycles(1);
+    endtask
+
+    task wait_locked(string what);
+      longint unsigned interval_cycles = longint'(real'(ref_interval_ns) / 1.875);
+      reg_poll(RegStatus, 32'h1 << StatusLocked, 32'h1 << StatusLocked, 30 * interval_cycles, what);
+      $display("[%0d] servo: locked (%s)", env.cycle, what);
+    endtask
+
+    // Shape the reference so that the next edge causes the event of a source
+    task servo_irq_event(int unsigned source);
+      real interval = env.pps_ref.interval_bins;
+      real next_edge = ref_next_edge(ref_position());
+
+      // Change the source only between pulses, where neither grid has its level high
+      ref_wait_until(next_edge + 128.0);
+      case (source)
+        IrqTsNew: ;
+        IrqGlitch: begin
+          env.pps_ref.width_bins = 4;
+          ref_wait_until(next_edge + interval + 1024.0);
+          env.pps_ref.width_bins = 64;
+        end
+        IrqDoubled: begin
+          env.pps_ref.first_edge -= interval - DoubledOffsetBins;
+          ref_wait_until(next_edge + DoubledOffsetBins + 1024.0);
+          env.pps_ref.first_edge += interval - DoubledOffsetBins;
+        end
+        IrqOutside: begin
+          ref_wait_until(next_edge + 2.0 * OutsideShiftBins);
+          env.pps_ref.first_edge += OutsideShiftBins;
+          ref_wait_until(next_edge + interval + 3.0 * OutsideShiftBins);
+          env.pps_ref.first_edge -= OutsideShiftBins;
+        end
+        IrqMissing: begin
+          env.pps_ref.enabled = 0;
+          ref_wait_until(next_edge + interval + 1024.0);
+          env.pps_ref.enabled = 1;
+        end
+
+        // Drop five edges, then wait for the loop to lock again
+        IrqRefLoss: begin
+          env.pps_ref.enabled = 0;
+          ref_wait_until(next_edge + 5.0 * interval + 1024.0);
+          env.pps_ref.enabled = 1;
+          $display("[%0d] servo: reference back after five intervals", env.cycle);
+          wait_locked("relock after a reference loss");
+        end
+        default: check(0, $sformatf("no reference shape for IRQ bit %0d", source));
+      endcase
+    endtask
+
+    // Raise a group of sources masked, enable and clear each one, and raise the group again with it enabled
+    task irq_group(int unsigned sources[$], string names[$], int cause, longint unsigned budget);
+      logic [31:0] mask = '0;
+      logic [31:0] enable = '0;
+      logic [31:0] status;
+      string label = "";
+      foreach (sources[i]) begin
+        mask |= 32'h1 << sources[i];
+        label = {label, i == 0 ? "" : " ", names[i]};
+      end
+      $display("[%0d] IRQ %s", env.cycle, label);
+
+      // Start masked and clear
+      reg_write(RegIrqEnable, 32'h0);
+      reg_write(RegIrqStatus, mask);
+      reg_read(RegIrqStatus, status);
+      check((status & mask) == 0, $sformatf("%s set straight after a clear, IRQ_STATUS 0x%08h", label, status));
+
+      // Raise the group while masked
+      irq_event(cause);
+      foreach (sources[i]) irq_poll(sources[i], budget, {names[i], " raised"});
+      check_irq_level(32'h0, {label, " masked"});
+      check(env.irq === 1'b0, {label, ": irq_o high with IRQ_ENABLE 0"});
+
+      // Enable and clear each bit in turn, and keep it enabled
+      foreach (sources[i]) begin
+        logic [31:0] bit_mask = 32'h1 << sources[i];
+        enable |= bit_mask;
+        reg_write(RegIrqEnable, enable);
+        check_irq_level(enable, {names[i], " enabled"});
+        check(env.irq === 1'b1, {names[i], ": irq_o low with the source set and enabled"});
+        reg_write(RegIrqStatus, bit_mask);
+        reg_read(RegIrqStatus, status);
+        check(!status[sources[i]], $sformatf("%s still set after W1C, IRQ_STATUS 0x%08h", names[i], status));
+        check_irq_level(enable, {names[i], " cleared"});
+        check(env.irq === 1'b0, {names[i], ": irq_o high after the clear"});
+      end
+
+      // Raise the group again, then enable each bit alone while every bit is still set
+      irq_event(cause);
+      foreach (sources[i]) irq_poll(sources[i], budget, {names[i], " raised again"});
+      wait_cycles(8);
+      check(env.irq === 1'b1, {label, ": irq_o low after the second event"});
+      foreach (sources[i]) begin
+        reg_write(RegIrqEnable, 32'h1 << sources[i]);
+        check_irq_level(32'h1 << sources[i], {names[i], " enabled alone"});
+        check(env.irq === 1'b1, {names[i], ": irq_o low with only this source enabled"});
+      end
+
+      // Mask the group and leave its bits set
+      reg_write(RegIrqEnable, 32'h0);
+      wait_cycles(8);
+      check(env.irq === 1'b0, {label, ": irq_o high with every source masked"});
+    endtask
+
+    // Cause of a group, where a negative cause stands for an event that recurs by itself
+    task irq_event(int cause);
+      if (cause >= 0) servo_irq_event(cause);
+    endtask
+
+    // Interrupt protocol of every servo source at a 100 us interval
+    task test_servo_irq();
+      jd_pulse_cfg cfg = base_cfg();
+      servo_regs_t regs;
+      longint t0_sec, t0_ns;
+      longint unsigned interval_cycles = longint'(real'(ref_interval_ns) / 1.875);
+      logic [31:0] status;
+      cfg.period_ns = 16000;
+
+      // Bring the loop to lock with traces flowing, as in the lock test
+      env.adc.source = jd_converter::SRC_ZERO;
+      env.mem.add_region(40'(cfg.state_base), 16 * longint'(cfg.win_length));
+      reset_block(8);
+      write_latencies();
+      servo_setup(regs);
+      write_shadow(cfg);
+      enable_and_arm(20000, t0_sec, t0_ns);
+      reg_write(RegIrqEnable, 32'h0);
+      reg_write(RegServoCtrl, 32'h1);
+      env.pps_ref.interval_bins = real'(ref_interval_ns) / 0.234375;
+      env.pps_ref.first_edge = real'(8 * (env.cycle + 2000)) + 0.37;
+      env.pps_ref.enabled = 1;
+      $display("[%0d] servo: loop on, interval %0d ns", env.cycle, ref_interval_ns);
+      wait_locked("first lock");
+
+      // Single edges, with the window sources while the loop is locked
+      irq_group('{IrqTsNew}, '{"TS_NEW"}, IrqTsNew, 2 * interval_cycles);
+      irq_group('{IrqDoubled}, '{"DOUBLED"}, IrqDoubled, 2 * interval_cycles);
+      irq_group('{IrqOutside}, '{"OUTSIDE"}, IrqOutside, 2 * interval_cycles);
+      reg_read(RegStatus, status);
+      check(status[StatusLocked], "lock lost after the doubled and outside edges");
+      irq_group('{IrqGlitch}, '{"GLITCH"}, IrqGlitch, 2 * interval_cycles);
+      irq_group('{IrqMissing}, '{"MISSING"}, IrqMissing, 2 * interval_cycles);
+
+      // Reference loss and return, one episode for each event of the group
+      irq_group('{IrqRefLoss, IrqLockLost, IrqRefReturn, IrqLockGained},
+                '{"REF_LOSS", "LOCK_LOST", "REF_RETURN", "LOCK_GAINED"}, IrqRefLoss, 2 * interval_cycles);
+      drain();
+    endtask

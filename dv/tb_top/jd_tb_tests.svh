@@ -1284,6 +1284,7 @@
         "dr2": test_dr2();
         "dr6": test_dr6();
         "servo_lock": test_servo_lock();
+        "servo_irq": test_servo_irq();
         "midtrace": test_midtrace();
         "random_cfg": test_random_cfg();
         "counters": test_counters();
