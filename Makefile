@@ -66,13 +66,24 @@ FORCE:
 # Run every test; known-issue runs are reported but do not fail the target
 test:
 	@rm -rf $(BUILD)/runs && mkdir -p $(BUILD)/runs
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/sim/,$(foreach b,$(BUILDS),$(b)/V$(b)))
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/runs/,$(addsuffix .result,$(RUNS)))
+	@$(MAKE) --no-print-directory -j$(JOBS) CHAIN_RUNS=1 $(addprefix $(BUILD)/runs/,$(addsuffix .result,$(RUNS)))
 	@bash dv/scripts/summary.sh $(BUILD)/runs $(RUNS)
 
+define run_recipe
+@RUN_TIMEOUT=$(or $($*_TIMEOUT),1500) bash dv/scripts/run.sh $* $(BUILD)/sim/$($*_BUILD)/V$($*_BUILD) "$($*_ARGS)" "$($*_XFAIL)" \
+  '$($*_POST)' $(BUILD)/runs
+endef
+
+# Within make test each run waits only for its own bench, so the long runs start early. A run
+# asked for alone does not rebuild its bench.
+ifeq ($(CHAIN_RUNS),1)
+.SECONDEXPANSION:
+$(BUILD)/runs/%.result: $$(BUILD)/sim/$$($$*_BUILD)/V$$($$*_BUILD)
+	$(run_recipe)
+else
 $(BUILD)/runs/%.result:
-	@RUN_TIMEOUT=$(or $($*_TIMEOUT),1500) bash dv/scripts/run.sh $* $(BUILD)/sim/$($*_BUILD)/V$($*_BUILD) "$($*_ARGS)" "$($*_XFAIL)" \
-	  '$($*_POST)' $(BUILD)/runs
+	$(run_recipe)
+endif
 
 # Single run by name: make run-NAME
 run-%:
