@@ -558,6 +558,7 @@ module jd_pulse_scheduler (
       desc_carry_q <= 1'b0;
       desc_whole_q <= '0;
       desc_residual_q <= '0;
+      desc_residual2_q <= '0;
       desc_ns_q <= '0;
     end else begin
       desc_valid_q <= {desc_valid_q[1:0], stage1_valid_q};
