@@ -11,7 +11,9 @@ export SDC_FILE = $(JD_ROOT)/syn/constraint.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL ?= 0
+# Keep the hierarchy, so that ABC maps each module on its own. Mapping the flattened design
+# had not finished after 50 minutes, most of it in the matched filter's multipliers.
+export SYNTH_HIERARCHICAL ?= 1
 export SYNTH_MEMORY_MAX_BITS = 4096
 
 # Macros behind the RAM wrapper
