@@ -30,6 +30,7 @@ Setting                    Value                                      Reason
 SYNTH_HDL_FRONTEND         slang                                      The RTL is SystemVerilog with packages and structs
 SYNTH_ARGS                 ``-noabc``                                 Cells are mapped once, by the final ABC pass
 SYNTH_MEMORY_MAX_BITS      4096                                       A larger array must be a macro
+SYNTH_HIERARCHICAL         1                                          ABC maps each module on its own
 ADDITIONAL_LEFS, _LIBS     fakeram7_256x256, fakeram_256x64           The shapes of the RAM wrapper
 CORNER                     WC                                         Synthesis maps to the slow cells
 CORNERS                    WC, BC                                     Both corners are timed
@@ -55,7 +56,7 @@ Results
 Synthesis of each unit
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every row was measured with ``make synth JD_DESIGN=<unit>``. The timing is taken on the synthesized netlist with an ideal clock and without wire parasitics, so it is an early figure and not a sign-off result. Slacks are in picoseconds, a negative slack fails, and the number of failing endpoints is given in parentheses. The last column is the worst WC setup slack between two registers, which leaves out the port budgets.
+Every row was measured with ``make synth JD_DESIGN=<unit>`` on an earlier version of the RTL, before the failed-write map moved into a macro, the PPS servo loop was added and the time base, scheduler, packer and control were changed, so the rows of those units are out of date. The whole-design run below covers the current RTL. The timing is taken on the synthesized netlist with an ideal clock and without wire parasitics, so it is an early figure and not a sign-off result. Slacks are in picoseconds, a negative slack fails, and the number of failing endpoints is given in parentheses. The last column is the worst WC setup slack between two registers, which leaves out the port budgets.
 
 ==================  ======  ==========  ==================  ========  =======  ========  ==========  =============
 Unit                Cells   Area (µm²)  Macros              WC setup  WC hold  BC setup  BC hold     WC reg to reg
@@ -105,13 +106,42 @@ BC      987.2 ps             0.3 ps
 
 No endpoint fails setup or hold at either corner after the clock tree, so the total negative slack is zero.
 
+Synthesis of the whole design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. It took 50 min 12 s beside other jobs. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken as for the units.
+
+==================  =======  ==================================================================
+Unit                Cells    Worst slow-corner setup slack from its registers (ps)
+==================  =======  ==================================================================
+jd_downconverter    206,069  +241.8 (matched filter multiplier to adder tree)
+jd_phase_demod      41,921
+jd_state_streamer   37,583
+jd_pps_servo        28,013   +264.9 (integrator multiplier)
+jd_time_base        23,656
+jd_control          22,130
+jd_pulse_scheduler  20,453   -855.2 on 16 endpoints, then +149.0 (multiples to countdown)
+jd_gauge_filter     12,666
+jd_adc_capture      10,660
+jd_trace_packer     10,503
+top level           494
+jd_top              414,148  -120,058 on the same 16 endpoints, +149.0 on every other path
+==================  =======  ==================================================================
+
+A blank slack is at least +290.6 ps, the slack of the twelfth worst endpoint of the design. The 16 failing endpoints are the scheduler's second residual register, which was left out of the reset branch of its stage. Synthesis therefore gave it an enable from the reset synchronizer, whose net has 21,041 loads and no buffer before placement. The register is now reset with its stage, and the scheduler alone then meets the clock at the slow corner with +19.7 ps. The whole design has not been synthesized again since. At the slow corner hold is +47.8 ps, and at the fast corner setup is +1,070.1 ps on every path but the 16 and hold is -1.9 ps on 304 macro data pins, as described for the units above.
+
+Layout of the time base
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr JD_DESIGN=jd_time_base`` finished on two threads in about three hours, of which 1 h 41 min was detailed routing, with every net routed and no DRC violation left by the router. With propagated clocks and extracted parasitics the slow corner has setup +235.0 ps and hold +39.4 ps, and the fast corner setup +916.5 ps and hold +27.6 ps. The layout was of the time base before this release's changes to its step requests and seconds register.
+
 Checks not run
 ~~~~~~~~~~~~~~
 
 The following checks were not run, or did not complete, and none of them counts as passed.
 
-* ``make synth`` of the full design stops at the flow's memory check, before any cell is mapped. The downconverter's mixer contains four sine tables (``jd_dc_sine_table``, 1,024 words of 15 bits), and each is inferred as a ROM of 15,360 bits, over the 4,096-bit limit. The downconverter alone stops at the same check. There is therefore no cell count and no timing of the full design or of the downconverter.
-* ``make pnr`` ran on the phase demodulator only, and it did not finish (see above). The other nine units were not laid out. No layout has a routed result, a router DRC count or timing after routing at either corner.
+* The whole design has not been synthesized again after the scheduler's residual register was reset.
+* ``make pnr`` finished on the time base only, on its earlier version. The phase demodulator's layout was stopped in detailed routing, and the other eight units were not laid out.
 * The synthesized netlist was not simulated, neither with a top-level test nor from an unknown state in Icarus.
 
 The PDK's FF libraries do not have every timing arc of the SS libraries for some XOR2, XNOR2 and half-adder cells, and OpenSTA warns about it when both corners are loaded. The BC figures of paths through these cells have not been checked in any other way.
