@@ -166,8 +166,8 @@ A grid point is skipped, counted with one ``sched_events_o.launch_skipped`` puls
 
 In the absence of steps and addend changes no grid point is skipped, because the bin spacing of two consecutive edges is never less than floor(8·P/A).
 
-Time steps
-~~~~~~~~~~
+Steps and the grid
+~~~~~~~~~~~~~~~~~~
 
 A step moves the time, not the grid. A backward step makes the next launch later and a forward step makes it sooner or skips grid points as above. The scheduler applies a step to its countdown in cycle J - 4, or, when a launch is decided in that cycle, in the cycle after that launch. This holds also while it is adding periods for passed grid points, so a grid point is skipped as passed only when it lies behind the time after every step that has reached the scheduler. For example, a backward step that arrives while the scheduler passes the grid points jumped over by an earlier forward step ends the passing at the first grid point that lies ahead in the time after both steps.
 
