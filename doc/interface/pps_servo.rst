@@ -128,7 +128,14 @@ When the second edge is used, with E16_1 and E16_2 from the first and second edg
 
 and W is sent to the DAC. In the same decision the servo commands a step of Δ = -e of the second edge, exact to 2^-32 ns. On ``servo_step_o`` the step has sec 0, ns = floor(-e) and frac = (-e - floor(-e))·2^32. Because e never exceeds R/2 in magnitude, the step stays within one second. It takes effect in cycle J = t + 68 or later, where t is the arrival of the second edge, and with J = t + 68 the stepped time is T(J) = B + (t - c + 68)·A - (j - DES_LATENCY)·A/8, just after the boundary B that the edge marks (c and j as in the timestamp). A forward step therefore carries the time across a seconds rollover when the edge lies before a second by more than that distance (for example ts = 41 s + 999,990,000 ns at R = 1 ms gives Δ = +10,000 ns, and the time moves from second 41 into second 42). A backward step never crosses a rollover, because the boundary it returns to has already been passed (ts = 42 s + 10,000 ns gives Δ = -10,000 ns, and the time stays in second 42).
 
-The servo then waits in STEP. It leaves STEP for TRACK at the first interval end E >= s + 192, where s is the cycle in which ``servo_step_o.valid`` is 1, and that interval end starts the first counted interval. Timestamps that arrive before it are ignored. The step takes effect in cycle s + 64, or later when the time base holds it behind a software step (timing section), and the wait of 192 cycles covers one such software step. Do not command a software step or change REF_INTERVAL, SER_LATENCY or ADDEND while the loop is active, because the servo would take the jump for a phase error. A jump of more than 32.768 µs is out of range and makes the servo reacquire, and a smaller one is removed by the loop through the DAC.
+The servo then waits in STEP. It leaves STEP for TRACK at the first interval end E >= s + 192, where s is the cycle in which ``servo_step_o.valid`` is 1, and that interval end starts the first counted interval. Timestamps that arrive before it are ignored. The step takes effect in cycle s + 64, or later when the time base holds it behind a software step (timing section), and the wait of 192 cycles covers one such software step.
+
+Writes while the loop is enabled
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A change of the time or of the rates behind it would reach the servo as a jump of the phase error. The control unit therefore refuses with PSLVERR, while SERVO_CTRL.LOOP_EN is 1, a write to REF_INTERVAL, SER_LATENCY, DES_LATENCY, ADDEND_NS or ADDEND_FRAC and a CMD.STEP whose STEP_NS or STEP_FRAC is not 0 (registers section). The rule reads the LOOP_EN bit itself, so it holds with DAC_MANUAL set as well. Turn the loop off before you change any of them.
+
+A CMD.STEP with STEP_NS and STEP_FRAC both 0 moves the seconds count only and is taken while the loop runs. Because R divides 10^9, such a step leaves T modulo R, and with it ``ref_phase_*``, the interval ends, p, e and E16, unchanged in every cycle. The servo therefore makes no phase error of it in any state: the loop keeps its state and its lock, no loop update is added or dropped, and the DAC word does not move. A timestamp whose word arrives in cycle c holds the seconds of T(c), that is the old count when c < J and the new one when c >= J, with J the cycle in which the step takes effect. Only the seconds of REF_TS show the step. When the servo's own acquisition step meets the software step, the time base takes the software step first and holds the servo's, as above.
 
 Loop update
 ~~~~~~~~~~~
@@ -139,11 +146,18 @@ Every used timestamp in TRACK and LOCKED that is not out of range updates the lo
 
    i = round(KI·e32, KI_SHIFT)
    p = round(KP·e32, KP_SHIFT)
-   I = clamp(I - 256·i)
+   u = I - 256·p                               (I before this update)
+   I = I                  if u > 2^36 - 1 and i < 0
+   I = I                  if u < 0 and i > 0
+   I = clamp(I - 256·i)   otherwise
    W = clamp20(floor((I - 256·p) / 2^16))
    avg = avg + floor((W·2^16 - avg) / 2^AVG_LOG2)
 
-and W is sent to the DAC. Here round(x, s) is x for s = 0 and floor((x + 2^(s-1)) / 2^s) otherwise, clamp limits I to 0 to 2^36 - 1 and clamp20 limits W to 0 to 2^20 - 1. The products are exact (a 16-bit unsigned gain times a 32-bit signed error), and i, p and the frequency correction are in units of 2^-8 DAC LSB. I is the frequency word in DAC LSBs with 16 fraction bits. Because I itself is clamped to the DAC range, the integrator never winds up beyond the limits, and the proportional term only moves the word sent. The average is the DAC word with 16 fraction bits, and DAC_AVG reads floor(avg / 2^16).
+and W is sent to the DAC. Here round(x, s) is x for s = 0 and floor((x + 2^(s-1)) / 2^s) otherwise, clamp limits I to 0 to 2^36 - 1 and clamp20 limits W to 0 to 2^20 - 1. The products are exact (a 16-bit unsigned gain times a 32-bit signed error), and i, p and the frequency correction are in units of 2^-8 DAC LSB. i and p are saturated to 38 bits, -2^37 to 2^37 - 1, before they are used. I is the frequency word in DAC LSBs with 16 fraction bits. The average is the DAC word with 16 fraction bits, and DAC_AVG reads floor(avg / 2^16).
+
+Integration stops in the direction of saturation (conditional integration). u is the word the proportional term alone would make from the integrator before the update, in the same units as I. It is formed exactly, as a 48-bit signed value, with no rounding. When u lies above 2^36 - 1, floor(u / 2^16) would clamp to 2^20 - 1, and an integral term that raises I (i < 0) is not applied. When u is negative the word would clamp to 0, and an integral term that lowers I (i > 0) is not applied. In both cases I keeps its value, and an integral term of the other sign, or any term while u lies from 0 to 2^36 - 1, is applied and clamped as before. u exactly at 0 or at 2^36 - 1 is not saturated. The word W of the update is formed from the I that results either way. The clamp of I itself still holds the integrator within the DAC range.
+
+The frequency correction in acquisition has no proportional term (u = I, which is never saturated), so the rule never holds it.
 
 A used timestamp that is out of range makes no loop update. The servo returns to ACQ_FIRST with it as the first edge, and LOCKED falls if it was set.
 
@@ -159,7 +173,9 @@ Missing intervals and holdover
 
 In TRACK and LOCKED an interval with no used timestamp is counted as missing at its end. The servo counts consecutive missing intervals, and any used timestamp sets the count to 0. A missing interval does not drop the lock. When the count reaches max(LOSS_COUNT, 1) the servo enters HOLDOVER: I is set to avg, the word floor(avg / 2^16) is sent to the DAC, and the reference-loss event is raised. LOCKED falls if it was set.
 
-In HOLDOVER the interval ends are not counted. The first timestamp of any interval is taken as the return of the reference: REF_LOST clears, the ref_return event is raised and the servo reacquires from ACQ_FIRST with that timestamp as the first edge. The acquisition starts from I = avg, makes its own frequency correction and step, and clears HOLDOVER at the frequency correction. If the pair fails, the servo waits in ACQ_WAIT with the averaged word still held and HOLDOVER still set. REF_LOST is not set again until the loop has reached TRACK and then misses LOSS_COUNT intervals.
+In HOLDOVER the interval ends are not counted. The first timestamp of any interval is taken as the return of the reference: REF_LOST clears, the ref_return event is raised, the count of missing intervals is set to 0 and the servo reacquires from ACQ_FIRST with that timestamp as the first edge. The acquisition starts from I = avg, makes its own frequency correction and step, and clears HOLDOVER at the frequency correction.
+
+While HOLDOVER is set in ACQ_WAIT, ACQ_FIRST and ACQ_SECOND, the servo counts missing intervals as it does in TRACK. An interval that ends in ACQ_WAIT or ACQ_SECOND has had no used timestamp, so it is counted as missing and the missing event is raised. An interval that ends in ACQ_FIRST has had its first edge and is not missing. Every used timestamp sets the count to 0. When the count reaches max(LOSS_COUNT, 1), the reference is lost a second time and the servo enters HOLDOVER exactly as from TRACK: I is set to avg, the word floor(avg / 2^16) is sent to the DAC, REF_LOST is set and the reference-loss event is raised, so CNT_REF_LOSS counts it and IRQ REF_LOSS is set. The same happens after every further return that fails. An acquisition with HOLDOVER at 0 (after the loop is turned on, or after an out-of-range timestamp) counts no missing intervals, and a pair that fails there leaves the servo waiting in ACQ_WAIT.
 
 Turning the loop off and on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -169,19 +185,19 @@ When LOOP_EN is cleared or DAC_MANUAL is set, the servo goes to OFF. Every flag 
 Events
 ------
 
-=============  ===================================================================================
+=============  ============================================================================================================
 Event          Raised when
-=============  ===================================================================================
+=============  ============================================================================================================
 glitch         The front end rejects a pulse shorter than GLITCH_MIN, in any state
 doubled        A timestamp is doubled in TRACK or LOCKED
-missing        An interval ends with no used timestamp in TRACK or LOCKED
+missing        An interval ends with no used timestamp in TRACK or LOCKED, or in ACQ_WAIT or ACQ_SECOND with HOLDOVER set
 outside        A timestamp is outside the window in LOCKED
-ref_loss       The servo enters HOLDOVER
+ref_loss       The servo enters HOLDOVER, from TRACK, LOCKED or an acquisition state
 lock_gained    LOCKED rises
 lock_lost      LOCKED falls, for any reason (threshold, out of range, reference loss, loop off)
 ref_return     A timestamp arrives in HOLDOVER
 ts_new         A timestamp arrives, in any state
-=============  ===================================================================================
+=============  ============================================================================================================
 
 Each event drives its counter and interrupt in the control unit (registers section). Two events can pulse in the same cycle, for example ref_loss and lock_lost.
 

@@ -25,10 +25,15 @@ PSLVERR is asserted, and a write has no effect, in these cases:
 * a write to a shadow configuration register (0x040 to 0x07C) while APPLY is pending,
 * a write to COEF_DATA while APPLY is pending, or while ENABLE is 1 or STATUS.IDLE is 0 and COEF_ADDR's set is the set of the most recently launched pulse or of the next pulse (see `ADC capture and matched filter`_),
 * CMD.STEP while STATUS.STEP_BUSY is 1,
+* CMD.STEP while SERVO_CTRL.LOOP_EN is 1 and STEP_NS or STEP_FRAC is not 0, because the servo would take the step for a phase error (a step of whole seconds, with both 0, is taken),
 * a write to ADDEND_NS, ADDEND_FRAC, SER_LATENCY or DES_LATENCY while STATUS.ARMED is 1 or an ARM is in progress (the same condition that refuses a second ARM), because the scheduler's countdown and launch lead are derived from them,
+* a write to REF_INTERVAL, SER_LATENCY, DES_LATENCY, ADDEND_NS or ADDEND_FRAC while SERVO_CTRL.LOOP_EN is 1, because the servo would take the change for a phase error,
+* a write to ADDEND_NS or ADDEND_FRAC while STATUS.STEP_BUSY is 1, whatever LOOP_EN and the scheduler hold, because a step in progress assumes the addend it started with,
 * CMD.ARM while ENABLE is 0, while the scheduler is armed, or while an earlier ARM is still in progress, that is, not yet answered by STATUS.ARMED or IRQ ARM_REFUSED (see `APPLY and arming`_). The refusal is also reported through IRQ ARM_REFUSED.
 
 A CMD write of which one bit is refused is refused as a whole. Every refusal is decided in the setup cycle of the transfer, from the registers and the status as they stand in that cycle, and a condition that arises only in the access cycle does not refuse the write.
+
+The rules on CMD.STEP and on the ADDEND, latency and REF_INTERVAL writes are the timing rules. A write refused by at least one of them loads WRITE_REFUSAL (see below).
 
 Reads of unused bits return 0. Fields wider than their register are given with their bit range. All reset values apply at the release of ``rst_ni``.
 
@@ -48,9 +53,22 @@ Address  Name            Type    Reset        Fields
 0x01C    APPLY_STATUS    RO      0x0          [0] last APPLY accepted, [1] last APPLY rejected, [7:4] APPLY reason, [8] last ARM accepted, [9] last ARM refused, [15:12] ARM reason
 0x020    PULSE_INDEX_LO  RO      0x0          Grid index of the last launch, bits 31:0
 0x024    PULSE_INDEX_HI  RO      0x0          Bits 47:32
+0x028    WRITE_REFUSAL   RO      0x0          Last write refused by a timing rule: [0] ARMED, [1] LOOP_EN, [2] STEP_BUSY, [27:16] byte address
 =======  ==============  ======  ===========  ==============================================================
 
 STATUS.IDLE reads 1 after reset and is described under `Reset and drain`_. STATUS.STEP_BUSY is 1 from the cycle after the access cycle of an accepted CMD.STEP until the time base has finished the step, and while the time base resynchronizes after reset or after a change of REF_INTERVAL, SER_LATENCY or ADDEND. Because it is already 1 in that first cycle, a CMD.STEP that follows another one back to back is refused. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set.
+
+WRITE_REFUSAL is loaded in the access cycle of every write that a timing rule refuses, and a read whose setup cycle follows that access cycle returns the new value. Bits [2:0] give every timing rule that refused the write, from the conditions of its setup cycle, and [27:16] hold ``paddr_i`` of the write. A bit is set only when its rule applies to the register written:
+
+==========  =============================================  ===================================================
+Bit         Condition in the setup cycle                   Refuses
+==========  =============================================  ===================================================
+ARMED       STATUS.ARMED is 1 or an ARM is in progress     ADDEND_NS, ADDEND_FRAC, SER_LATENCY, DES_LATENCY
+LOOP_EN     SERVO_CTRL.LOOP_EN is 1                        REF_INTERVAL, SER_LATENCY, DES_LATENCY, ADDEND_NS, ADDEND_FRAC, and CMD.STEP when STEP_NS or STEP_FRAC is not 0
+STEP_BUSY   STATUS.STEP_BUSY is 1                          ADDEND_NS, ADDEND_FRAC, CMD.STEP
+==========  =============================================  ===================================================
+
+For example, a REF_INTERVAL write with LOOP_EN at 1 and the scheduler armed loads only LOOP_EN, and an ADDEND_FRAC write with all three conditions true loads all three bits. A CMD write with STEP set is a CMD.STEP for these rules, whatever its other bits hold. A write refused only for another reason (an address out of the map, an RO register, a pending APPLY, a refused ARM, a COEF_DATA rule) leaves WRITE_REFUSAL unchanged, and so does every write that is taken.
 
 The reason fields of APPLY_STATUS hold one bit per failed check: bit 0 period, bit 1 window, bit 2 trace selection, bit 3 field range (listed under `APPLY and arming`_). The ARM reason uses the same bits. An ARM refused because ENABLE is 0, because the scheduler is armed, because an earlier ARM is still in progress or because the scheduler finds T0 out of its range reports the reason 0.
 

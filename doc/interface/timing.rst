@@ -34,7 +34,7 @@ Counting
 
 Time is 48-bit seconds, 30-bit nanoseconds (0 to 10^9 - 1) and a 32-bit fraction in 2^-32 ns. In every cycle c without a step, T(c+1) = T(c) + A(c - 3), where A(c - 3) is the addend that was on ``tb_regs_i`` three cycles earlier. The fraction carries into the nanoseconds and the nanoseconds roll over into the seconds at 10^9. The seconds wrap modulo 2^48. After reset T is 0 in exactly the four cycles R to R + 3, where R is the first cycle after reset as defined in the sample path section, and T(R + 4) = A. With a constant ADDEND and no step, T(R + 3 + n) = n·A. T(c) is the time of bin 0 of the words on the serializer ports in cycle c, so bin j of that word is at T(c) + j·A/8 on the block's port timeline.
 
-ADDEND must lie from 1 ns to below 8 ns. The scheduler forms its countdown and its launch lead from ADDEND and SER_LATENCY at ARM, and the servo front end uses ADDEND and DES_LATENCY for every timestamp. The control therefore refuses a write to ADDEND_NS, ADDEND_FRAC, SER_LATENCY or DES_LATENCY with PSLVERR while the scheduler is armed or an ARM is in progress (register section), and the write has no effect. A write that is taken in access cycle a reaches ``tb_regs_i`` in cycle a + 1 and applies as follows.
+ADDEND must lie from 1 ns to below 8 ns. The scheduler forms its countdown and its launch lead from ADDEND and SER_LATENCY at ARM, and the servo front end uses ADDEND and DES_LATENCY for every timestamp. The control therefore refuses a write to ADDEND_NS, ADDEND_FRAC, SER_LATENCY or DES_LATENCY with PSLVERR while the scheduler is armed, while an ARM is in progress or while SERVO_CTRL.LOOP_EN is 1, and a write to REF_INTERVAL while LOOP_EN is 1 (register section), and the write has no effect. A write that is taken in access cycle a reaches ``tb_regs_i`` in cycle a + 1 and applies as follows.
 
 ============  ==========================================================================================
 Register      Applies to
@@ -44,7 +44,7 @@ SER_LATENCY   The output PPS from cycle J of the resynchronization that the chan
 DES_LATENCY   Timestamps of reference edges whose word arrives in cycle a + 64 or later. An edge whose word arrives earlier can use either value.
 ============  ==========================================================================================
 
-A step in progress assumes the addend that was current when it started, and a change of ADDEND during a step makes the stepped time wrong by up to 64 times the change. Change ADDEND only while STATUS.STEP_BUSY is 0 and the servo loop is off.
+A step in progress assumes the addend that was current when it started, so the control also refuses a write to ADDEND_NS or ADDEND_FRAC while STATUS.STEP_BUSY is 1.
 
 Time steps
 ~~~~~~~~~~
@@ -67,7 +67,7 @@ r + 64 (cycle J)               The step takes effect: T(J) = T(J-1) + A + Δ.
 
 The step may carry the time across a seconds rollover in either direction, and any later rollover follows from the new value. ``step_o`` is valid seven cycles before J (StepNotice), so the scheduler can apply the step to its own countdown before it decides the first launch that leaves in the new time. Between two steps, time never decreases.
 
-Software sees the request through STATUS.STEP_BUSY, which reads 1 while the control holds a software request or ``step_busy_o`` is 1, as they stand in the setup cycle of the read. A CMD.STEP write is refused with PSLVERR when STATUS.STEP_BUSY is 1 in its setup cycle, and a CMD.STEP that is not refused always takes effect. Its request reaches the time base in cycle a + 1, where a is the access cycle of the write. On a free time base r = a + 1 and J = a + 65. A resynchronization or a servo step that starts in the setup or access cycle of the write delays it until ``step_busy_o`` falls, so J lies from a + 65 to a + 128. The time base samples STEP_SEC, STEP_NS and STEP_FRAC in cycle r, so do not write them while STATUS.STEP_BUSY is 1.
+Software sees the request through STATUS.STEP_BUSY, which reads 1 while the control holds a software request or ``step_busy_o`` is 1, as they stand in the setup cycle of the read. A CMD.STEP write is refused with PSLVERR when STATUS.STEP_BUSY is 1 in its setup cycle, or when SERVO_CTRL.LOOP_EN is 1 and STEP_NS or STEP_FRAC is not 0, and a CMD.STEP that is not refused always takes effect. Its request reaches the time base in cycle a + 1, where a is the access cycle of the write. On a free time base r = a + 1 and J = a + 65. A resynchronization or a servo step that starts in the setup or access cycle of the write delays it until ``step_busy_o`` falls, so J lies from a + 65 to a + 128. The time base samples STEP_SEC, STEP_NS and STEP_FRAC in cycle r, so do not write them while STATUS.STEP_BUSY is 1.
 
 A change of REF_INTERVAL, SER_LATENCY or ADDEND starts a resynchronization of the reference phase and the output PPS, and so does leaving reset. It runs exactly like a step with Δ = 0 and no ``step_o``, so ``step_busy_o`` is 1 for 63 cycles and the new values apply from cycle J. It starts in the first cycle in which ``step_busy_o`` is 0 and the addend has been the same on ``tb_regs_i`` for the last three cycles. A step request in that cycle takes precedence and resynchronizes as well. Until the first resynchronization after reset has ended, ``ref_phase_*`` are 0 and no PPS is sent.
 
