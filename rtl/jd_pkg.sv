@@ -447,6 +447,19 @@ package jd_pkg;
     logic ts_new;
   } servo_events_t;
 
+  // Servo loop state and its outputs, as the state machine builds them
+  typedef struct packed {
+    servo_state_e state;
+    logic seen;
+    logic [7:0] lock_run;
+    logic [7:0] miss_run;
+    logic holdover;
+    logic signed [ServoErrWidth-1:0] first;
+    logic signed [31:0] phase_err;
+    servo_events_t events;
+    servo_op_e op;
+  } servo_fsm_t;
+
   // AXI4 manager request and response
   typedef struct packed {
     logic [AxiIdWidth-1:0] id;

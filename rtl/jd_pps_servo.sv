@@ -50,7 +50,6 @@ module jd_pps_servo (
   step_t step;
   servo_events_t loop_events;
   servo_op_e op;
-  logic signed [ServoErrWidth-1:0] op_e16;
   logic signed [ServoErrWidth-1:0] op_first;
   logic signed [31:0] op_e32;
 
@@ -133,7 +132,6 @@ module jd_pps_servo (
       .step_o(step),
       .events_o(loop_events),
       .op_o(op),
-      .e16_o(op_e16),
       .first_o(op_first),
       .e32_o(op_e32)
   );
@@ -142,8 +140,10 @@ module jd_pps_servo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .active_i(active),
+      .edge_valid_i(err.valid),
+      .edge_e16_i(err.e16),
+      .edge_e32_i(err.e32),
       .op_i(op),
-      .e16_i(op_e16),
       .first_i(op_first),
       .e32_i(op_e32),
       .interval_i(interval_q),

@@ -17,7 +17,6 @@ module jd_servo_fsm (
     output jd_pkg::step_t                                     step_o,
     output jd_pkg::servo_events_t                             events_o,
     output jd_pkg::servo_op_e                                 op_o,
-    output logic signed           [jd_pkg::ServoErrWidth-1:0] e16_o,
     output logic signed           [jd_pkg::ServoErrWidth-1:0] first_o,
     output logic signed           [                     31:0] e32_o
 );
@@ -37,159 +36,162 @@ module jd_servo_fsm (
   localparam int unsigned StepSettle = 3 * StepLatency + 3;
   localparam int unsigned AgeWidth = 8;
 
-  servo_state_e state_q;
-  servo_state_e state_d;
-  logic seen_q;
-  logic seen_d;
-  logic [7:0] lock_run_q;
-  logic [7:0] lock_run_d;
-  logic [7:0] miss_run_q;
-  logic [7:0] miss_run_d;
-  logic holdover_q;
-  logic holdover_d;
-  logic signed [ServoErrWidth-1:0] first_q;
-  logic signed [ServoErrWidth-1:0] first_d;
-  logic signed [31:0] phase_err_d;
+  servo_fsm_t cur;
+  servo_fsm_t next;
   logic [AgeWidth-1:0] step_age_q;
-  servo_events_t events_d;
   step_t step_d;
-  servo_op_e op_d;
 
   logic [8:0] lock_need;
   logic [8:0] loss_need;
   logic [8:0] lock_next;
   logic [8:0] miss_next;
+  logic in_loop;
+  logic acq_counting;
 
   assign lock_need = (lock_count_i == '0) ? 9'd1 : {1'b0, lock_count_i};
   assign loss_need = (loss_count_i == '0) ? 9'd1 : {1'b0, loss_count_i};
-  assign miss_next = {1'b0, miss_run_q} + 9'd1;
+  assign miss_next = {1'b0, cur.miss_run} + 9'd1;
+
+  // Count missing intervals in the loop, and in an acquisition that follows a holdover
+  assign in_loop = cur.state == SERVO_TRACK || cur.state == SERVO_LOCKED;
+  assign acq_counting = cur.holdover
+      && (cur.state == SERVO_ACQ_WAIT || cur.state == SERVO_ACQ_SECOND);
+
+  // Count a missing interval and enter holdover at the loss count
+  function automatic servo_fsm_t miss_interval(servo_fsm_t fsm, logic [8:0] run_next,
+                                               logic [8:0] need);
+    fsm.events.missing = 1'b1;
+    fsm.miss_run = (fsm.miss_run == '1) ? fsm.miss_run : run_next[7:0];
+    if (run_next >= need) begin
+      fsm.events.lock_lost = (fsm.state == SERVO_LOCKED);
+      fsm.state = SERVO_HOLDOVER;
+      fsm.holdover = 1'b1;
+      fsm.op = WORD_HOLD;
+      fsm.events.ref_loss = 1'b1;
+    end
+    return fsm;
+  endfunction
+
+  // Take the first edge of an interval, and reacquire when it is out of range. A loop update
+  // follows when the result still has seen set and the state unchanged.
+  function automatic servo_fsm_t take_edge(servo_fsm_t fsm, logic signed [ServoErrWidth-1:0] e16,
+                                           logic signed [31:0] e32, logic out_of_range);
+    if (fsm.seen) begin
+      fsm.events.doubled = 1'b1;
+    end else begin
+      fsm.seen = 1'b1;
+      fsm.miss_run = '0;
+      fsm.phase_err = e32;
+      if (out_of_range) begin
+        fsm.events.lock_lost = (fsm.state == SERVO_LOCKED);
+        fsm.state = SERVO_ACQ_FIRST;
+        fsm.first = e16;
+      end else begin
+        fsm.op = WORD_LOOP;
+      end
+    end
+    return fsm;
+  endfunction
 
   always_comb begin
-    state_d = state_q;
-    seen_d = seen_q;
-    lock_run_d = lock_run_q;
-    miss_run_d = miss_run_q;
-    holdover_d = holdover_q;
-    first_d = first_q;
-    phase_err_d = phase_err_o;
-    events_d = '0;
+    next = cur;
+    next.events = '0;
+    next.op = WORD_NONE;
     step_d = '0;
-    op_d = WORD_NONE;
     lock_next = '0;
 
     if (!active_i) begin
-      state_d = SERVO_OFF;
-      holdover_d = 1'b0;
-      events_d.lock_lost = (state_q == SERVO_LOCKED);
-    end else if (state_q == SERVO_OFF) begin
-      state_d = SERVO_ACQ_WAIT;
-      seen_d = 1'b0;
-      op_d = WORD_SEED;
+      next.state = SERVO_OFF;
+      next.holdover = 1'b0;
+      next.events.lock_lost = (cur.state == SERVO_LOCKED);
+    end else if (cur.state == SERVO_OFF) begin
+      next.state = SERVO_ACQ_WAIT;
+      next.seen = 1'b0;
+      next.op = WORD_SEED;
     end else begin
 
       // Close the interval first
       if (end_i) begin
-        case (state_q)
-          SERVO_ACQ_FIRST: state_d = SERVO_ACQ_SECOND;
-          SERVO_ACQ_SECOND: state_d = SERVO_ACQ_WAIT;
+        case (cur.state)
+          SERVO_ACQ_WAIT, SERVO_ACQ_SECOND: begin
+            next.state = SERVO_ACQ_WAIT;
+            if (acq_counting) begin
+              next = miss_interval(next, miss_next, loss_need);
+            end
+          end
+          SERVO_ACQ_FIRST: next.state = SERVO_ACQ_SECOND;
           SERVO_STEP: begin
             if (step_age_q >= AgeWidth'(StepSettle)) begin
-              state_d = SERVO_TRACK;
-              lock_run_d = '0;
-              miss_run_d = '0;
+              next.state = SERVO_TRACK;
+              next.lock_run = '0;
+              next.miss_run = '0;
             end
           end
           SERVO_TRACK, SERVO_LOCKED: begin
-            if (!seen_q) begin
-              events_d.missing = 1'b1;
-              miss_run_d = (miss_run_q == '1) ? miss_run_q : miss_next[7:0];
-              if (state_q == SERVO_TRACK) begin
-                lock_run_d = '0;
+            if (!cur.seen) begin
+              if (cur.state == SERVO_TRACK) begin
+                next.lock_run = '0;
               end
-              if (miss_next >= loss_need) begin
-                state_d = SERVO_HOLDOVER;
-                holdover_d = 1'b1;
-                op_d = WORD_HOLD;
-                events_d.ref_loss = 1'b1;
-                events_d.lock_lost = (state_q == SERVO_LOCKED);
-              end
+              next = miss_interval(next, miss_next, loss_need);
             end
           end
           default: ;
         endcase
-        seen_d = 1'b0;
+        next.seen = 1'b0;
       end
 
       // Then take the timestamp in the new interval
       if (err_i.valid) begin
-        case (state_d)
+        case (next.state)
           SERVO_ACQ_WAIT, SERVO_ACQ_FIRST: begin
-            state_d = SERVO_ACQ_FIRST;
-            first_d = err_i.e16;
-            phase_err_d = err_i.e32;
+            next.state = SERVO_ACQ_FIRST;
+            next.miss_run = '0;
+            next.first = err_i.e16;
+            next.phase_err = err_i.e32;
           end
           SERVO_ACQ_SECOND: begin
-            state_d = SERVO_STEP;
-            holdover_d = 1'b0;
-            op_d = WORD_FREQ;
-            phase_err_d = err_i.e32;
+            next.state = SERVO_STEP;
+            next.holdover = 1'b0;
+            next.miss_run = '0;
+            next.op = WORD_FREQ;
+            next.phase_err = err_i.e32;
             step_d.valid = 1'b1;
             step_d.ns = err_i.step_ns;
             step_d.frac = err_i.step_frac;
           end
           SERVO_TRACK: begin
-            if (seen_d) begin
-              events_d.doubled = 1'b1;
-            end else begin
-              seen_d = 1'b1;
-              miss_run_d = '0;
-              phase_err_d = err_i.e32;
-              if (err_i.out_of_range) begin
-                state_d = SERVO_ACQ_FIRST;
-                first_d = err_i.e16;
+            next = take_edge(next, err_i.e16, err_i.e32, err_i.out_of_range);
+            if (next.op == WORD_LOOP) begin
+              lock_next = {1'b0, next.lock_run} + 9'd1;
+              if (!err_i.under) begin
+                next.lock_run = '0;
+              end else if (lock_next >= lock_need) begin
+                next.state = SERVO_LOCKED;
+                next.lock_run = '0;
+                next.events.lock_gained = 1'b1;
               end else begin
-                op_d = WORD_LOOP;
-                lock_next = {1'b0, lock_run_d} + 9'd1;
-                if (!err_i.under) begin
-                  lock_run_d = '0;
-                end else if (lock_next >= lock_need) begin
-                  state_d = SERVO_LOCKED;
-                  lock_run_d = '0;
-                  events_d.lock_gained = 1'b1;
-                end else begin
-                  lock_run_d = lock_next[7:0];
-                end
+                next.lock_run = lock_next[7:0];
               end
             end
           end
           SERVO_LOCKED: begin
             if (!err_i.in_window) begin
-              events_d.outside = 1'b1;
-            end else if (seen_d) begin
-              events_d.doubled = 1'b1;
+              next.events.outside = 1'b1;
             end else begin
-              seen_d = 1'b1;
-              miss_run_d = '0;
-              phase_err_d = err_i.e32;
-              if (err_i.out_of_range) begin
-                state_d = SERVO_ACQ_FIRST;
-                first_d = err_i.e16;
-                events_d.lock_lost = 1'b1;
-              end else begin
-                op_d = WORD_LOOP;
-                if (!err_i.under) begin
-                  state_d = SERVO_TRACK;
-                  lock_run_d = '0;
-                  events_d.lock_lost = 1'b1;
-                end
+              next = take_edge(next, err_i.e16, err_i.e32, err_i.out_of_range);
+              if (next.op == WORD_LOOP && !err_i.under) begin
+                next.state = SERVO_TRACK;
+                next.lock_run = '0;
+                next.events.lock_lost = 1'b1;
               end
             end
           end
           SERVO_HOLDOVER: begin
-            state_d = SERVO_ACQ_FIRST;
-            first_d = err_i.e16;
-            phase_err_d = err_i.e32;
-            events_d.ref_return = 1'b1;
+            next.state = SERVO_ACQ_FIRST;
+            next.miss_run = '0;
+            next.first = err_i.e16;
+            next.phase_err = err_i.e32;
+            next.events.ref_return = 1'b1;
           end
           default: ;
         endcase
@@ -200,61 +202,54 @@ module jd_servo_fsm (
   // Register the state, flags and strobes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= SERVO_OFF;
-      seen_q <= 1'b0;
-      lock_run_q <= '0;
-      miss_run_q <= '0;
-      holdover_q <= 1'b0;
-      first_q <= '0;
+      cur <= '{state: SERVO_OFF, op: WORD_NONE, default: '0};
       step_age_q <= '0;
       locked_o <= 1'b0;
       holdover_o <= 1'b0;
       ref_lost_o <= 1'b0;
-      phase_err_o <= '0;
       step_o <= '0;
-      events_o <= '0;
-      op_o <= WORD_NONE;
-      e16_o <= '0;
       e32_o <= '0;
     end else begin
-      state_q <= state_d;
-      seen_q <= seen_d;
-      lock_run_q <= lock_run_d;
-      miss_run_q <= miss_run_d;
-      holdover_q <= holdover_d;
-      first_q <= first_d;
+      cur <= next;
       if (step_d.valid) begin
         step_age_q <= '0;
       end else if (step_age_q != '1) begin
         step_age_q <= step_age_q + 1'b1;
       end
-      locked_o <= state_d == SERVO_LOCKED;
-      holdover_o <= holdover_d;
-      ref_lost_o <= state_d == SERVO_HOLDOVER;
-      phase_err_o <= phase_err_d;
+      locked_o <= next.state == SERVO_LOCKED;
+      holdover_o <= next.holdover;
+      ref_lost_o <= next.state == SERVO_HOLDOVER;
       step_o <= step_d;
-      events_o <= events_d;
-      op_o <= op_d;
-      e16_o <= err_i.e16;
       e32_o <= err_i.e32;
     end
   end
 
-  assign first_o = first_q;
+  assign phase_err_o = cur.phase_err;
+  assign events_o = cur.events;
+  assign op_o = cur.op;
+  assign first_o = cur.first;
 
   // Invariants
-  `JD_FSM_ASSERT(a_step_from_pair, step_o.valid |-> state_q == SERVO_STEP && $past(state_q)
-                                   == SERVO_ACQ_SECOND)
-  `JD_FSM_ASSERT(a_one_step_per_acquisition, state_q == SERVO_STEP && $past(state_q)
+  // A step comes from ACQ_SECOND, or from ACQ_FIRST when the interval ends with the second edge
+  `JD_FSM_ASSERT(a_step_from_pair,
+                 step_o.valid |-> cur.state == SERVO_STEP && ($past
+                 (cur.state == SERVO_ACQ_SECOND || (cur.state == SERVO_ACQ_FIRST && end_i))))
+  `JD_FSM_ASSERT(a_one_step_per_acquisition, cur.state == SERVO_STEP && $past(cur.state)
                                              == SERVO_STEP |-> !step_o.valid)
   `JD_FSM_ASSERT(a_no_step_locked, step_o.valid |-> !locked_o)
   `JD_FSM_ASSERT(a_locked_clean, locked_o |-> !holdover_o && !ref_lost_o)
-  `JD_FSM_ASSERT(a_flags_match,
-                 locked_o == (state_q == SERVO_LOCKED) && ref_lost_o == (state_q == SERVO_HOLDOVER))
-  `JD_FSM_ASSERT(a_off_quiet, state_q == SERVO_OFF |-> !holdover_o && op_o != WORD_LOOP)
-  `JD_FSM_ASSERT(a_missing_in_loop, events_o.missing |-> $past
-                                    (state_q == SERVO_TRACK || state_q == SERVO_LOCKED))
+  `JD_FSM_ASSERT(
+      a_flags_match,
+      locked_o == (cur.state == SERVO_LOCKED) && ref_lost_o == (cur.state == SERVO_HOLDOVER))
+  `JD_FSM_ASSERT(a_off_quiet, cur.state == SERVO_OFF |-> !holdover_o && op_o != WORD_LOOP)
+  `JD_FSM_ASSERT(a_missing_counted, events_o.missing |-> $past(in_loop || acq_counting))
   `JD_FSM_ASSERT(a_gain_lose, !(events_o.lock_gained && events_o.lock_lost))
+
+  // Second loss in an acquisition after a holdover
+  `JD_FSM_ASSERT(a_loss_sets_flag, events_o.ref_loss |-> ref_lost_o && holdover_o)
+  `JD_FSM_ASSERT(a_acq_loss_held, events_o.ref_loss && !$past(in_loop) |-> $past(acq_counting))
+  `JD_FSM_ASSERT(a_acq_loss_raised, $past(active_i && end_i && acq_counting && !err_i.valid)
+                                    && $past(miss_next >= loss_need) |-> ref_lost_o)
 
   `undef JD_FSM_ASSERT
 

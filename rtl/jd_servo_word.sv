@@ -6,8 +6,10 @@ module jd_servo_word (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          active_i,
+    input  logic                                          edge_valid_i,
+    input  logic signed       [jd_pkg::ServoErrWidth-1:0] edge_e16_i,
+    input  logic signed       [                     31:0] edge_e32_i,
     input  jd_pkg::servo_op_e                             op_i,
-    input  logic signed       [jd_pkg::ServoErrWidth-1:0] e16_i,
     input  logic signed       [jd_pkg::ServoErrWidth-1:0] first_i,
     input  logic signed       [                     31:0] e32_i,
     input  logic              [      jd_pkg::NsWidth-1:0] interval_i,
@@ -42,9 +44,14 @@ module jd_servo_word (
   localparam logic [DacWidth-1:0] MidScale = DacWidth'(1 << (DacWidth - 1));
   localparam logic [IntegWidth-1:0] AvgMax = {{DacWidth{1'b1}}, 16'd0};
 
+  // Operation tracks, bit n set n + 1 cycles after the operation
+  localparam int unsigned TrackDepth = 8;
+  localparam int unsigned PropReady = 5;
+  localparam int unsigned IntegReady = 7;
+
   // Pair difference and operand stages
-  logic [1:0] freq_q;
-  logic [1:0] loop_q;
+  logic [TrackDepth-1:0] freq_q;
+  logic [TrackDepth-1:0] loop_q;
   logic signed [DiffWidth-1:0] diff_q;
   logic signed [DiffWidth-1:0] diff_minus_q;
   logic signed [DiffWidth-1:0] diff_plus_q;
@@ -52,32 +59,33 @@ module jd_servo_word (
   logic diff_high_q;
   logic diff_low_q;
   logic signed [DiffWidth-1:0] diff_sel;
+  logic signed [31:0] diff_sat;
   logic signed [31:0] e32_a_q;
-  logic signed [31:0] e32_b_q;
   logic signed [DiffWidth-1:0] half_span;
   logic signed [DiffWidth-1:0] full_span;
 
-  logic mul_valid_q;
-  logic mul_freq_q;
-  logic signed [31:0] operand_q;
-  logic [15:0] gain_i_q;
-  logic [4:0] shift_i_q;
-  logic [15:0] gain_p_q;
-  logic [4:0] shift_p_q;
-  logic [4:0] kind_q;
-
+  // Shared gain multiplier
+  logic prop_request;
+  logic integ_request;
+  logic mul_valid;
+  logic [15:0] mul_gain;
+  logic [4:0] mul_shift;
+  logic signed [31:0] mul_value;
+  logic product_valid;
+  logic signed [37:0] product;
   logic integ_valid;
-  logic signed [37:0] integ_term;
-  logic prop_valid;
-  logic signed [37:0] prop_term;
+  logic signed [37:0] prop_q;
 
   // Integrator and word stages
   logic [3:0] stage_q;
   logic [3:0] stage_freq_q;
   logic signed [SumWidth-1:0] sum_q;
-  logic signed [37:0] prop1_q;
-  logic signed [37:0] prop2_q;
+  logic integ_up_q;
+  logic integ_down_q;
   logic signed [SumWidth-1:0] word_sum_q;
+  logic word_high;
+  logic word_low;
+  logic windup;
   logic [IntegWidth-1:0] integ_q;
   logic [DacWidth-1:0] word_q;
   logic pending_q;
@@ -96,7 +104,7 @@ module jd_servo_word (
   assign half_span = DiffWidth'({interval_i, 15'd0});
   assign full_span = DiffWidth'({interval_i, 16'd0});
 
-  // Take the pair difference
+  // Take the pair difference from the timestamp before its operation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_q <= '0;
@@ -108,14 +116,13 @@ module jd_servo_word (
       diff_high_q <= 1'b0;
       diff_low_q <= 1'b0;
       e32_a_q <= '0;
-      e32_b_q <= '0;
     end else if (!active_i) begin
       freq_q <= '0;
       loop_q <= '0;
     end else begin
-      freq_q <= {freq_q[0], op_i == WORD_FREQ};
-      loop_q <= {loop_q[0], op_i == WORD_LOOP};
-      diff_q <= DiffWidth'(e16_i) - DiffWidth'(first_i);
+      freq_q <= {freq_q[TrackDepth-2:0], op_i == WORD_FREQ};
+      loop_q <= {loop_q[TrackDepth-2:0], op_i == WORD_LOOP};
+      diff_q <= DiffWidth'(edge_e16_i) - DiffWidth'(first_i);
       e32_a_q <= e32_i;
 
       // Wrap it into one interval
@@ -124,7 +131,6 @@ module jd_servo_word (
       diff_minus_q <= diff_q - full_span;
       diff_plus_q <= diff_q + full_span;
       diff_keep_q <= diff_q;
-      e32_b_q <= e32_a_q;
     end
   end
 
@@ -136,86 +142,79 @@ module jd_servo_word (
     end else begin
       diff_sel = diff_keep_q;
     end
-  end
-
-  // Load the multipliers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mul_valid_q <= 1'b0;
-      mul_freq_q <= 1'b0;
-      operand_q <= '0;
-      gain_i_q <= '0;
-      shift_i_q <= '0;
-      gain_p_q <= '0;
-      shift_p_q <= '0;
+    if (diff_sel > DiffWidth'(32'sh7FFF_FFFF)) begin
+      diff_sat = 32'sh7FFF_FFFF;
+    end else if (diff_sel < DiffWidth'(32'sh8000_0000)) begin
+      diff_sat = 32'sh8000_0000;
     end else begin
-      mul_valid_q <= active_i && (freq_q[1] || loop_q[1]);
-      mul_freq_q  <= freq_q[1];
-      if (freq_q[1]) begin
-        if (diff_sel > DiffWidth'(32'sh7FFF_FFFF)) begin
-          operand_q <= 32'sh7FFF_FFFF;
-        end else if (diff_sel < DiffWidth'(32'sh8000_0000)) begin
-          operand_q <= 32'sh8000_0000;
-        end else begin
-          operand_q <= diff_sel[31:0];
-        end
-        gain_i_q  <= freq_gain_i;
-        shift_i_q <= freq_shift_i;
-        gain_p_q  <= '0;
-        shift_p_q <= '0;
-      end else begin
-        operand_q <= e32_b_q;
-        gain_i_q  <= ki_i;
-        shift_i_q <= ki_shift_i;
-        gain_p_q  <= kp_i;
-        shift_p_q <= kp_shift_i;
-      end
+      diff_sat = diff_sel[31:0];
     end
   end
 
-  jd_servo_mul u_integ_mul (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(!active_i),
-      .valid_i(mul_valid_q),
-      .gain_i(gain_i_q),
-      .shift_i(shift_i_q),
-      .value_i(operand_q),
-      .valid_o(integ_valid),
-      .product_o(integ_term)
-  );
+  // Share one multiplier between the two terms. The proportional product is started for every
+  // timestamp, one cycle before the state machine decides, and kept only for a loop update.
+  // The integral or frequency product follows two cycles after the operation.
+  assign prop_request = active_i && edge_valid_i;
+  assign integ_request = freq_q[0] || loop_q[0];
+  assign mul_valid = prop_request || integ_request;
 
-  jd_servo_mul u_prop_mul (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(!active_i),
-      .valid_i(mul_valid_q),
-      .gain_i(gain_p_q),
-      .shift_i(shift_p_q),
-      .value_i(operand_q),
-      .valid_o(prop_valid),
-      .product_o(prop_term)
-  );
-
-  // Carry the pair flag alongside the multipliers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kind_q <= '0;
+  always_comb begin
+    if (prop_request) begin
+      mul_gain  = kp_i;
+      mul_shift = kp_shift_i;
+      mul_value = edge_e32_i;
+    end else if (freq_q[0]) begin
+      mul_gain  = freq_gain_i;
+      mul_shift = freq_shift_i;
+      mul_value = diff_sat;
     end else begin
-      kind_q <= {kind_q[3:0], mul_freq_q};
+      mul_gain  = ki_i;
+      mul_shift = ki_shift_i;
+      mul_value = e32_a_q;
     end
   end
+
+  jd_servo_mul u_mul (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(!active_i),
+      .valid_i(mul_valid),
+      .gain_i(mul_gain),
+      .shift_i(mul_shift),
+      .value_i(mul_value),
+      .valid_o(product_valid),
+      .product_o(product)
+  );
+
+  // Keep the proportional term, which is 0 in acquisition
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prop_q <= '0;
+    end else if (loop_q[PropReady]) begin
+      prop_q <= product;
+    end else if (freq_q[PropReady]) begin
+      prop_q <= '0;
+    end
+  end
+
+  assign integ_valid = freq_q[IntegReady] || loop_q[IntegReady];
 
   assign word_floor = word_sum_q >>> 16;
 
-  // Update the integrator, then form the word
+  // Stop integrating toward a word limit that the proportional term alone reaches
+  assign word_high = word_sum_q > SumWidth'({IntegWidth{1'b1}});
+  assign word_low = word_sum_q < 0;
+  assign windup = (word_high && integ_up_q) || (word_low && integ_down_q);
+
+  // Update the integrator, then form the word. word_sum_q holds I - 256·p of the integrator
+  // before the update in the cycle of the update, and of the new one two cycles later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
       stage_freq_q <= '0;
       sum_q <= '0;
-      prop1_q <= '0;
-      prop2_q <= '0;
+      integ_up_q <= 1'b0;
+      integ_down_q <= 1'b0;
       word_sum_q <= '0;
       integ_q <= '0;
       word_q <= MidScale;
@@ -225,14 +224,14 @@ module jd_servo_word (
       pending_q <= 1'b0;
     end else begin
       stage_q <= {stage_q[2:0], integ_valid};
-      stage_freq_q <= {stage_freq_q[2:0], kind_q[4]};
-      sum_q <= $signed({12'd0, integ_q}) - (SumWidth'(integ_term) <<< TermShift);
-      prop1_q <= prop_term;
-      prop2_q <= prop1_q;
-      word_sum_q <= $signed({12'd0, integ_q}) - (SumWidth'(prop2_q) <<< TermShift);
+      stage_freq_q <= {stage_freq_q[2:0], freq_q[IntegReady]};
+      sum_q <= $signed({12'd0, integ_q}) - (SumWidth'(product) <<< TermShift);
+      integ_up_q <= product < 0;
+      integ_down_q <= product > 0;
+      word_sum_q <= $signed({12'd0, integ_q}) - (SumWidth'(prop_q) <<< TermShift);
 
       // Clamp the integrator
-      if (stage_q[0]) begin
+      if (stage_q[0] && !windup) begin
         if (sum_q < 0) begin
           integ_q <= '0;
         end else if (sum_q > SumWidth'({IntegWidth{1'b1}})) begin
@@ -306,14 +305,21 @@ module jd_servo_word (
 
   assign dac_avg_o = avg_q[IntegWidth-1:16];
 
-  assign unused = ^{prop_valid, avg_q[15:0]};
+  assign unused = ^{avg_q[15:0]};
 
   // Invariants
   `JD_WORD_ASSERT(a_avg_range, avg_q <= AvgMax)
-  `JD_WORD_ASSERT(a_products_paired, integ_valid == prop_valid)
+  `JD_WORD_ASSERT(a_products_in_step,
+                  integ_valid || (loop_q[PropReady] && active_i) |-> product_valid)
+  `JD_WORD_ASSERT(a_one_request, !(prop_request && integ_request))
   `JD_WORD_ASSERT(a_hold_idle, op_i == WORD_HOLD |-> stage_q == '0 && !integ_valid)
   `JD_WORD_ASSERT(a_seed_idle, op_i == WORD_SEED |-> stage_q == '0 && !integ_valid)
   `JD_WORD_ASSERT(a_loop_word_only_active, loop_write |-> active_i)
+  `JD_WORD_ASSERT(a_windup_high, stage_q[0] && word_high && integ_up_q |=> integ_q == $past(integ_q
+                                                                                               ))
+  `JD_WORD_ASSERT(a_windup_low, stage_q[0] && word_low && integ_down_q |=> integ_q == $past(integ_q
+                                                                                               ))
+  `JD_WORD_ASSERT(a_freq_no_windup, stage_q[0] && stage_freq_q[0] |-> !windup)
 
   `undef JD_WORD_ASSERT
 

@@ -10,7 +10,7 @@ Module                 Function
 ``jd_servo_error``     Phase error, saturation, lock, window and range tests, step amount
 ``jd_servo_fsm``       Loop states, interval bookkeeping, flags, events and the step command
 ``jd_servo_word``      Pair difference, gain products, integrator, DAC word, average, DAC sharing
-``jd_servo_mul``       One gain product with rounding and saturation, used twice
+``jd_servo_mul``       Gain product with rounding and saturation, shared by both terms
 ``jd_servo_dac``       DAC serial frame
 =====================  ========================================================================
 
@@ -22,37 +22,37 @@ The phase error needs the timestamp modulo REF_INTERVAL. Rather than reduce a 78
 Pipeline
 --------
 
-In the table, t is the cycle in which ``ts_new`` pulses and k = t + 4 is the cycle in which the state machine's operation reaches ``jd_servo_word``.
+In the table, t is the cycle in which ``ts_new`` pulses and k = t + 4 is the cycle in which the state machine's operation reaches ``jd_servo_word``. Each entry is the cycle in which a result is first available in its register.
 
-=========  ==============================================================================
+=========  ========================================================================================
 Cycle      Work
-=========  ==============================================================================
+=========  ========================================================================================
 t + 1      Phase compared with H, and phase minus R
 t + 2      Nearest boundary selected, error in 31 bits of ns and 32 bits of fraction
 t + 3      Saturation, lock and window compares, step amount; state machine decides
-t + 4      Flags, events, PHASE_ERR and the step command registered
-k + 1      Pair difference (48 bits)
-k + 2      Wrap compares, difference plus and minus R·2^16 in parallel
-k + 3      Operand selected and saturated to 32 bits, gains loaded
-k + 4      Two 16 x 16 partial products per multiplier
-k + 5      Partial products added (32 bits)
-k + 6      Arithmetic shift by the programmed amount, rounding bit kept
-k + 7      Rounding bit added
-k + 8      Product saturated to 38 bits
-k + 9      Integrator minus the integral term
-k + 10     Integrator clamped
+t + 4 = k  Flags, events, PHASE_ERR and the step command registered, pair difference (48 bits), proportional product requested
+k + 1      Low partial product of the proportional term, wrap compares, difference plus and minus R·2^16
+k + 2      High partial product, operand selected and saturated to 32 bits, integral product requested
+k + 3      Proportional partial products added, integral low partial product
+k + 4      Proportional shift, integral high partial product
+k + 5      Proportional rounding bit added, integral partial products added
+k + 6      Proportional term saturated to 38 bits, integral shift
+k + 7      Proportional term held, integral rounding bit added
+k + 8      Integral term saturated to 38 bits
+k + 9      Integrator minus the integral term, and I - 256·p of the integrator before the update
+k + 10     Integrator clamped, or held by the anti-windup test
 k + 11     Integrator minus the proportional term
 k + 12     Word clamped to 20 bits and offered to the DAC
 k + 13     Word minus average
 k + 14     Shifted by AVG_LOG2
 k + 15     Average updated
-=========  ==============================================================================
+=========  ========================================================================================
 
-The 16 x 32 products are split into a 16 x 16 unsigned low product and a 16 x 16 signed high product. At the slow corner a 16 x 16 multiply takes about 1.5 ns, which leaves no room for the add, so the sum has its own stage. The high product fits 32 bits because the gain is below 2^16. The integral and proportional terms have their own multipliers, so both are ready in the same cycle. In acquisition the integral multiplier takes FREQ_GAIN and the pair difference, and the proportional gain is forced to 0.
-
-Synthesized alone with ``JD_DESIGN=jd_pps_servo make synth``, the servo meets 1.875 ns at the slow corner with 225 ps of setup slack, before placement. The worst path is the rounding increment of a gain product.
+One multiplier serves both terms. It forms a 17 x 17 signed product per cycle, the unsigned low half of the 32-bit operand first and the signed high half in the next cycle, so a 16 x 32 product takes two cycles and requests must be at least two cycles apart. The partial products are added, shifted, rounded and saturated in four more stages, with the shift amount carried along. The proportional product is requested in cycle k - 1 from the error that the state machine is deciding on, for every timestamp, because it must be ready before the integrator is updated. It is kept only when the decision is a loop update, and is 0 after a frequency correction. Timestamps are at least eight cycles apart, so a proportional request never meets the integral request of the previous operation, which comes in cycle k + 1. The pair difference is formed from the same early error, which frees the cycle that the second half product costs. At the slow corner a 16 x 16 multiply takes about 1.5 ns, so the multiplier has registered inputs and its output is added in its own stage.
 
 Timestamps are at least eight cycles apart and interval ends at least 533 cycles apart, while the integrator is read at k + 8 and written at k + 9, so two operations never overlap. An assertion checks that a seed or a holdover load never meets an operation in flight.
+
+The anti-windup test reuses the subtraction of the proportional term. ``word_sum_q`` holds I - 256·p in every cycle, so in cycle k + 9 it holds u of the integrator before the update and in cycle k + 11 the word sum of the new one. The integrator update in cycle k + 9 is dropped when u lies above the DAC range and the integral term is negative, or below 0 and the term is positive.
 
 Word widths
 -----------
@@ -69,11 +69,13 @@ Integrator I           36      20-bit DAC word with 16 fraction bits
 Average                36      20-bit DAC word with 16 fraction bits
 =====================  ======  ========================================================================
 
-The terms are in 2^-8 LSB and the integrator in 2^-16 LSB, so the terms enter the integrator shifted left by 8. The 2^-8 unit keeps the 16-bit gains within range for intervals from about 2 µs to beyond 1 s with the shift alone. Saturating a term at 38 bits never changes a result, because any term that large drives the integrator or the word to its clamp anyway. The integrator is clamped to the DAC range, so it cannot wind up.
+The terms are in 2^-8 LSB and the integrator in 2^-16 LSB, so the terms enter the integrator shifted left by 8. The 2^-8 unit keeps the 16-bit gains within range for intervals from about 2 µs to beyond 1 s with the shift alone. Saturating a term at 38 bits never changes a result, because any term that large drives the integrator or the word to its clamp anyway, and it leaves the sign of u unchanged. The integrator is clamped to the DAC range, and it stops integrating toward a limit that the proportional term alone already drives the word to.
 
 State machine
 -------------
 
 ``jd_servo_fsm`` handles an interval end before a timestamp in the same cycle, which makes the rule that a timestamp arriving with an interval end belongs to the next interval fall out of the order of two blocks of code. The interval end is detected from ``ref_phase_ns_i`` crossing H and delayed by three cycles so that it meets the timestamps at the same stage. The wait after the step is a counter from the step command, compared with 3·64 + 3 cycles.
 
-Assertions check that a step is only commanded on the move from ACQ_SECOND to STEP, that STEP never commands a second step, that no step is commanded while LOCKED, that the flags match the state, that missing intervals are only counted in TRACK and LOCKED, and that the average stays within the DAC range.
+The state and the outputs that the state machine builds are held in one ``servo_fsm_t`` value. Two functions on that value carry the work shared between states: taking the first edge of an interval in TRACK and LOCKED (doubled test, seen mark, missing count cleared, phase error taken, reacquisition when out of range), and counting a missing interval with the entry into holdover. The second is also called at the interval ends of ACQ_WAIT and ACQ_SECOND while HOLDOVER is set, which raises the loss again when a returned reference is lost before its acquisition pair is complete.
+
+Assertions check that a step is only commanded on the move from ACQ_SECOND to STEP, that STEP never commands a second step, that no step is commanded while LOCKED, that the flags match the state, that missing intervals are only counted in TRACK and LOCKED or in an acquisition after a holdover, that a loss in acquisition happens only after a holdover and always sets REF_LOST when the count is reached, and that the average stays within the DAC range. In ``jd_servo_word`` they check that the two product requests never meet, that a product is ready when the pipeline takes it, that the integrator holds when the anti-windup test applies, and that the test never holds a frequency correction.
