@@ -69,6 +69,8 @@ module jd_control (
   logic error_q;
   logic write_ok_q;
   logic arm_refuse_q;
+  refusal_t refusal_q;
+  logic [ApbAddrWidth+RefusalAddrLsb-1:0] write_refusal_q;
 
   // Register storage
   reg_data_t [NumRw-1:0] rw_q;
@@ -99,8 +101,13 @@ module jd_control (
   reg_data_t read_data;
   logic read_hit;
   logic shadow_hit;
-  logic timing_hit;
+  logic addend_hit;
+  logic latency_hit;
+  logic step_hit;
+  logic step_zero;
+  logic loop_en;
   logic timing_frozen;
+  refusal_t timing_refusal;
   logic write_error;
   logic arm_refuse;
   logic step_busy;
@@ -206,6 +213,7 @@ module jd_control (
     fixed_data[RdTpErrX] = cap_status_i.tp_err_x;
     fixed_data[RdTpErrY] = cap_status_i.tp_err_y;
     fixed_data[RdCoefAddr] = 32'(coef_addr_q);
+    fixed_data[RdWriteRefusal] = 32'(write_refusal_q);
   end
 
   // Select the read data with an AND-OR tree
@@ -240,14 +248,26 @@ module jd_control (
     end
   end
 
-  // Freeze the time base rates and latencies from ARM until the scheduler is disarmed
-  assign timing_hit = rw_hit[RwAddendNs] || rw_hit[RwAddendFrac] || rw_hit[RwSerLatency]
-      || rw_hit[RwDesLatency];
+  // Freeze the time base rates and latencies from ARM until the scheduler is disarmed, keep
+  // the time and its rates still under a running loop except for whole-second steps, and keep
+  // the addend of a step in progress
+  assign addend_hit = rw_hit[RwAddendNs] || rw_hit[RwAddendFrac];
+  assign latency_hit = rw_hit[RwSerLatency] || rw_hit[RwDesLatency];
+  assign step_hit = fixed_hit[RdCmd] && cmd_bits[CmdStep];
+  assign step_zero = rw_q[RwStepNs] == '0 && rw_q[RwStepFrac] == '0;
+  assign loop_en = rw_q[RwServoCtrl][0];
   assign timing_frozen = sched_status_i.armed || arm_busy || arm_wait_q;
 
+  always_comb begin
+    timing_refusal.armed = (addend_hit || latency_hit) && timing_frozen;
+    timing_refusal.loop_en = loop_en && (addend_hit || latency_hit || rw_hit[RwRefInterval]
+        || (step_hit && !step_zero));
+    timing_refusal.step_busy = (addend_hit || step_hit) && step_busy;
+  end
+
   assign write_error = |(fixed_hit & ~FixedWritable)
-      || (timing_hit && timing_frozen)
-      || (fixed_hit[RdCmd] && (arm_refuse || (cmd_bits[CmdStep] && step_busy)))
+      || |timing_refusal
+      || (fixed_hit[RdCmd] && arm_refuse)
       || (fixed_hit[RdCoefData] && (apply_pending || coef_set_in_use))
       || (shadow_hit && apply_pending);
 
@@ -260,6 +280,7 @@ module jd_control (
       error_q <= 1'b0;
       write_ok_q <= 1'b0;
       arm_refuse_q <= 1'b0;
+      refusal_q <= '0;
     end else if (capture) begin
       addr_q <= paddr_i;
       rdata_q <= pwrite_i ? '0 : read_data;
@@ -267,6 +288,16 @@ module jd_control (
       error_q <= !read_hit || (pwrite_i && write_error);
       write_ok_q <= read_hit && !write_error;
       arm_refuse_q <= pwrite_i && fixed_hit[RdCmd] && arm_refuse;
+      refusal_q <= pwrite_i ? timing_refusal : '0;
+    end
+  end
+
+  // Record the last write that a timing rule refused
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_refusal_q <= '0;
+    end else if (access && pwrite_i && |refusal_q) begin
+      write_refusal_q <= {addr_q, RefusalAddrLsb'(refusal_q)};
     end
   end
 
@@ -631,9 +662,13 @@ module jd_control (
 
   // Check the APB slave
   logic timing_write;
+  logic addend_write;
+  logic loop_step;
 
-  assign timing_write = write_en && (addr_q == AddrAddendNs || addr_q == AddrAddendFrac
-      || addr_q == AddrSerLatency || addr_q == AddrDesLatency);
+  assign addend_write = write_en && (addr_q == AddrAddendNs || addr_q == AddrAddendFrac);
+  assign timing_write = addend_write || (write_en && (addr_q == AddrSerLatency
+      || addr_q == AddrDesLatency));
+  assign loop_step = cmd[CmdStep] && loop_en;
 
   `JD_CTRL_ASSERT(a_ready_held, pready_o |=> pready_o)
   // Check the address only in the completing access cycle, because the decode is repeated while
@@ -645,6 +680,11 @@ module jd_control (
   `JD_CTRL_ASSERT(a_irq_level, irq_o == |(irq_status_q & rw_q[RwIrqEnable][NumIrqs-1:0]))
   `JD_CTRL_ASSERT(a_shadow_frozen, apply_pending |-> !shadow_write)
   `JD_CTRL_ASSERT(a_timing_frozen, timing_write |-> !sched_status_i.armed)
+  `JD_CTRL_ASSERT(a_loop_rates_held, timing_write || (write_en && addr_q == AddrRefInterval)
+                                     |-> !loop_en)
+  `JD_CTRL_ASSERT(a_loop_whole_seconds, loop_step |-> step_zero)
+  `JD_CTRL_ASSERT(a_step_addend_held, addend_write |-> !$past(step_busy))
+  `JD_CTRL_ASSERT(a_refusal_refused, access && pwrite_i && |refusal_q |-> pslverr_o)
   `JD_CTRL_ASSERT(a_arm_answered, arm_wait_q |-> ##[0:ArmAnswerCycles] !arm_wait_q)
   `JD_CTRL_ASSERT(a_idle_held, !idle_q ##1 idle_q |-> idle_count_q == IdleCountWidth'(IdleHoldCycles))
   `JD_CTRL_ASSERT(a_idle_disabled, idle_q |-> !$past(enable_o))

@@ -16,6 +16,7 @@ package jd_ctrl_pkg;
   localparam reg_addr_t AddrApplyStatus = 12'h01C;
   localparam reg_addr_t AddrPulseIndexLo = 12'h020;
   localparam reg_addr_t AddrPulseIndexHi = 12'h024;
+  localparam reg_addr_t AddrWriteRefusal = 12'h028;
 
   // Shadow configuration
   localparam reg_addr_t AddrPeriodNs = 12'h040;
@@ -117,10 +118,11 @@ package jd_ctrl_pkg;
     RdTpErrX = 5'd18,
     RdTpErrY = 5'd19,
     RdCoefAddr = 5'd20,
-    RdCoefData = 5'd21
+    RdCoefData = 5'd21,
+    RdWriteRefusal = 5'd22
   } fixed_reg_e;
 
-  localparam int unsigned NumFixed = 22;
+  localparam int unsigned NumFixed = 23;
 
   localparam reg_addr_t FixedAddr[NumFixed] = '{
       AddrId,
@@ -144,7 +146,8 @@ package jd_ctrl_pkg;
       AddrTpErrX,
       AddrTpErrY,
       AddrCoefAddr,
-      AddrCoefData
+      AddrCoefData,
+      AddrWriteRefusal
   };
 
   // The ones that accept writes, all others are read only
@@ -157,6 +160,15 @@ package jd_ctrl_pkg;
   localparam int unsigned CmdDisarm = 2;
   localparam int unsigned CmdStep = 3;
   localparam int unsigned CmdTpClear = 4;
+
+  // Reasons of a write refused by a timing rule, as WRITE_REFUSAL holds them
+  typedef struct packed {
+    logic step_busy;
+    logic loop_en;
+    logic armed;
+  } refusal_t;
+
+  localparam int unsigned RefusalAddrLsb = 16;
 
   // Shadow reset values
   localparam logic [jd_pkg::PeriodNsWidth-1:0] PeriodNsReset = 24'd491_524;

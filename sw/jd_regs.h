@@ -14,6 +14,7 @@
 #define JD_APPLY_STATUS_OFFSET 0x01Cu
 #define JD_PULSE_INDEX_LO_OFFSET 0x020u
 #define JD_PULSE_INDEX_HI_OFFSET 0x024u
+#define JD_WRITE_REFUSAL_OFFSET 0x028u
 
 #define JD_ID_VALUE 0x4A444153u
 #define JD_VERSION_VALUE 0x00010000u
@@ -50,6 +51,13 @@
 #define JD_APPLY_STATUS_ARM_REFUSED (1u << 9)
 #define JD_APPLY_STATUS_ARM_REASON_SHIFT 12u
 #define JD_APPLY_STATUS_ARM_REASON_MASK (0xFu << 12)
+
+/* Reasons and address of the last write refused by a timing rule */
+#define JD_WRITE_REFUSAL_ARMED (1u << 0)
+#define JD_WRITE_REFUSAL_LOOP_EN (1u << 1)
+#define JD_WRITE_REFUSAL_STEP_BUSY (1u << 2)
+#define JD_WRITE_REFUSAL_ADDR_SHIFT 16u
+#define JD_WRITE_REFUSAL_ADDR_MASK (0xFFFu << 16)
 
 /* Check reasons, in either reason field */
 #define JD_REASON_PERIOD (1u << 0)

@@ -13,6 +13,7 @@ package jd_regs_pkg;
   localparam logic [11:0] RegApplyStatus = 12'h01C;
   localparam logic [11:0] RegPulseIndexLo = 12'h020;
   localparam logic [11:0] RegPulseIndexHi = 12'h024;
+  localparam logic [11:0] RegWriteRefusal = 12'h028;
 
   // Shadow configuration
   localparam logic [11:0] RegPeriodNs = 12'h040;

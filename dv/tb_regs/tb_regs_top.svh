@@ -66,6 +66,23 @@ task automatic top_unmapped();
 endtask
 
 // Check the writable bits and byte strobes of every read-write register
+// Wait until the time base is free again before an addend write, because a write to ADDEND
+// starts a resynchronization and an ADDEND write while STATUS.STEP_BUSY is 1 is refused
+task automatic rate_write(input string name, input logic [11:0] offset, input logic [31:0] data,
+                          output bit err, input logic [3:0] strb = 4'hF);
+  logic [31:0] status;
+  bit read_err;
+  if (name == "ADDEND_NS" || name == "ADDEND_FRAC") begin
+    wait_cycles(8);
+    for (int n = 0; n < 100; n++) begin
+      apb_read(12'(jd_reg("STATUS")), status, read_err);
+      if ((status & jd_const("JD_STATUS_STEP_BUSY")) == 0) break;
+      if (n == 99) fail("STATUS.STEP_BUSY did not fall before an addend write");
+    end
+  end
+  apb_write(offset, data, err, strb);
+endtask
+
 task automatic top_read_write();
   int unsigned offset, mask, reset;
   int access;
@@ -77,12 +94,12 @@ task automatic top_read_write();
     jd_reg_info(i, offset, mask, reset, access);
     if (access != AccRw) continue;
 
-    apb_write(12'(offset), 32'hFFFF_FFFF, err);
+    rate_write(jd_reg_name(i), 12'(offset), 32'hFFFF_FFFF, err);
     check_true($sformatf("write %s refused", jd_reg_name(i)), !err);
     apb_read(12'(offset), data, err);
     check_eq($sformatf("%s after all ones", jd_reg_name(i)), data, mask);
 
-    apb_write(12'(offset), 32'h0, err);
+    rate_write(jd_reg_name(i), 12'(offset), 32'h0, err);
     apb_read(12'(offset), data, err);
     check_eq($sformatf("%s after zero", jd_reg_name(i)), data, '0);
 
@@ -91,14 +108,14 @@ task automatic top_read_write();
       second = $urandom();
       strobe = 4'($urandom());
       strobe_bits = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
-      apb_write(12'(offset), first, err);
-      apb_write(12'(offset), second, err, strobe);
+      rate_write(jd_reg_name(i), 12'(offset), first, err);
+      rate_write(jd_reg_name(i), 12'(offset), second, err, strobe);
       apb_read(12'(offset), data, err);
       check_eq($sformatf("%s with PSTRB %b", jd_reg_name(i), strobe), data,
                ((first & ~strobe_bits) | (second & strobe_bits)) & mask);
     end
 
-    apb_write(12'(offset), reset, err);
+    rate_write(jd_reg_name(i), 12'(offset), reset, err);
     apb_read(12'(offset), data, err);
     check_eq($sformatf("%s restored", jd_reg_name(i)), data, reset);
   end

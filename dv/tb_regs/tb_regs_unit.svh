@@ -573,6 +573,154 @@ task automatic unit_timing_frozen();
   wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
 endtask
 
+// Expected WRITE_REFUSAL word for a refused write
+function automatic logic [31:0] refusal_word(string name, bit armed, bit loop_en, bit busy);
+  logic [31:0] word;
+  word = jd_reg(name) << jd_const("JD_WRITE_REFUSAL_ADDR_SHIFT");
+  if (armed) word |= jd_const("JD_WRITE_REFUSAL_ARMED");
+  if (loop_en) word |= jd_const("JD_WRITE_REFUSAL_LOOP_EN");
+  if (busy) word |= jd_const("JD_WRITE_REFUSAL_STEP_BUSY");
+  return word;
+endfunction
+
+// Write one register, expect the refusal, and check WRITE_REFUSAL afterwards
+task automatic refusal_write(string what, string name, logic [31:0] value, bit refused,
+                             logic [31:0] want);
+  bit err;
+  apb_write(12'(jd_reg(name)), value, err);
+  check_eq($sformatf("%s: %s PSLVERR", what, name), 32'(err), 32'(refused));
+  expect_reg("WRITE_REFUSAL", want);
+endtask
+
+string loop_regs[5] = '{"REF_INTERVAL", "SER_LATENCY", "DES_LATENCY", "ADDEND_NS", "ADDEND_FRAC"};
+
+task automatic unit_write_refusal();
+  logic [31:0] data, last, old_value;
+  bit err;
+  int previous;
+  $display("tb_regs: timing writes under a running loop, during a step, and WRITE_REFUSAL");
+  wait_cycles(64);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  expect_reg("WRITE_REFUSAL", refusal_word("ADDEND_FRAC", 1'b1, 1'b0, 1'b0));
+
+  // Refuse the rates and latencies while LOOP_EN is set, with or without DAC_MANUAL
+  wr("SERVO_CTRL", jd_const("JD_SERVO_CTRL_LOOP_EN"));
+  foreach (loop_regs[i]) begin
+    rd(loop_regs[i], old_value);
+    refusal_write("loop enabled", loop_regs[i], (old_value + 32'h1) & mask_of(loop_regs[i]),
+                  1'b1, refusal_word(loop_regs[i], 1'b0, 1'b1, 1'b0));
+    expect_reg(loop_regs[i], old_value);
+  end
+  wr("SERVO_CTRL", jd_const("JD_SERVO_CTRL_LOOP_EN") | jd_const("JD_SERVO_CTRL_DAC_MANUAL"));
+  last = refusal_word("ADDEND_FRAC", 1'b0, 1'b1, 1'b0);
+  refusal_write("loop enabled in manual mode", "ADDEND_FRAC", 32'h1, 1'b1, last);
+  timing_write("loop enabled", "PPS_WIDTH", 1'b0);
+  expect_reg("WRITE_REFUSAL", last);
+
+  // Refuse a step with nanoseconds or fraction, take a whole-second step
+  wr("STEP_SEC_LO", 32'h1);
+  wr("STEP_SEC_HI", 32'h0);
+  wr("STEP_NS", 32'h5);
+  wr("STEP_FRAC", 32'h0);
+  previous = step_pulses;
+  last = refusal_word("CMD", 1'b0, 1'b1, 1'b0);
+  refusal_write("step with ns under the loop", "CMD", jd_const("JD_CMD_STEP"), 1'b1, last);
+  wr("STEP_NS", 32'h0);
+  wr("STEP_FRAC", 32'h8000_0000);
+  refusal_write("step with fraction under the loop", "CMD", jd_const("JD_CMD_STEP"), 1'b1, last);
+  check_eq("no step refused under the loop", step_pulses, previous);
+  wr("STEP_FRAC", 32'h0);
+  refusal_write("whole-second step under the loop", "CMD", jd_const("JD_CMD_STEP"), 1'b0, last);
+  wait_cycles(2);
+  check_eq("whole-second step taken under the loop", step_pulses, previous + 1);
+  check_eq("whole-second step seconds", 32'(last_step.sec), 32'h1);
+  check_eq("whole-second step ns", 32'(unsigned'(last_step.ns)), 32'h0);
+
+  // A STEP while busy and the loop runs gives both reasons
+  wr("STEP_NS", 32'h7);
+  last = refusal_word("CMD", 1'b0, 1'b1, 1'b1);
+  refusal_write("step while busy under the loop", "CMD", jd_const("JD_CMD_STEP"), 1'b1, last);
+  wait_cycles(64);
+  wr("SERVO_CTRL", 0);
+
+  // Leave WRITE_REFUSAL unchanged on other refusals and on taken writes
+  refusal_write("RO write", "ID", 32'h0, 1'b1, last);
+  refusal_write("RO write to WRITE_REFUSAL", "WRITE_REFUSAL", 32'h0, 1'b1, last);
+  wr("CTRL", 0);
+  refusal_write("ARM while disabled", "CMD", jd_const("JD_CMD_ARM"), 1'b1, last);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  refusal_write("taken ADDEND_FRAC write", "ADDEND_FRAC", reset_of("ADDEND_FRAC"), 1'b0, last);
+
+  // Refuse an addend write while a step is busy in the setup cycle, loop off and disarmed
+  wr("STEP_NS", 32'h0);
+  wr("CMD", jd_const("JD_CMD_STEP"));
+  last = refusal_word("ADDEND_NS", 1'b0, 1'b0, 1'b1);
+  refusal_write("addend during a step", "ADDEND_NS", 32'h2, 1'b1, last);
+  expect_reg("ADDEND_NS", reset_of("ADDEND_NS"));
+  timing_write("during a step", "SER_LATENCY", 1'b0);
+  expect_reg("WRITE_REFUSAL", last);
+  wait_cycles(64);
+  wr("SER_LATENCY", reset_of("SER_LATENCY"));
+  step_busy_forced = 1'b1;
+  fork
+    apb_write(12'(jd_reg("ADDEND_FRAC")), 32'h1, err);
+    begin
+      @access_ev;
+      step_busy_forced = 1'b0;
+    end
+  join
+  check_true("addend taken although busy in its setup cycle", err);
+  expect_reg("ADDEND_FRAC", reset_of("ADDEND_FRAC"));
+  last = refusal_word("ADDEND_FRAC", 1'b0, 1'b0, 1'b1);
+  expect_reg("WRITE_REFUSAL", last);
+  fork
+    apb_write(12'(jd_reg("ADDEND_FRAC")), 32'h2, err);
+    begin
+      @access_ev;
+      step_busy_forced = 1'b1;
+    end
+  join
+  check_true("addend refused for busy seen only in the access cycle", !err);
+  step_busy_forced = 1'b0;
+  expect_reg("ADDEND_FRAC", 32'h2);
+  expect_reg("WRITE_REFUSAL", last);
+  wr("ADDEND_FRAC", reset_of("ADDEND_FRAC"));
+
+  // Give every reason that applies: armed, loop enabled and busy together
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wait_cycles(14);
+  seq_expected++;
+  rd("STATUS", data);
+  check_eq("armed for the reason checks", data & jd_const("JD_STATUS_ARMED"),
+           jd_const("JD_STATUS_ARMED"));
+  refusal_write("latency while armed", "DES_LATENCY", 32'h3, 1'b1,
+                refusal_word("DES_LATENCY", 1'b1, 1'b0, 1'b0));
+  wr("SERVO_CTRL", jd_const("JD_SERVO_CTRL_LOOP_EN"));
+  refusal_write("interval while armed under the loop", "REF_INTERVAL", 32'h1000, 1'b1,
+                refusal_word("REF_INTERVAL", 1'b0, 1'b1, 1'b0));
+  refusal_write("latency while armed under the loop", "SER_LATENCY", 32'h3, 1'b1,
+                refusal_word("SER_LATENCY", 1'b1, 1'b1, 1'b0));
+  step_busy_forced = 1'b1;
+  refusal_write("addend with every reason", "ADDEND_NS", 32'h2, 1'b1,
+                refusal_word("ADDEND_NS", 1'b1, 1'b1, 1'b1));
+  refusal_write("latency while busy, armed and under the loop", "SER_LATENCY", 32'h4, 1'b1,
+                refusal_word("SER_LATENCY", 1'b1, 1'b1, 1'b0));
+  refusal_write("whole-second step while busy", "CMD", jd_const("JD_CMD_STEP"), 1'b1,
+                refusal_word("CMD", 1'b0, 1'b0, 1'b1));
+  step_busy_forced = 1'b0;
+  wr("SERVO_CTRL", 0);
+  wr("CMD", jd_const("JD_CMD_DISARM"));
+  wait_cycles(4);
+  foreach (loop_regs[i]) timing_write("loop off and disarmed", loop_regs[i], 1'b0);
+
+  // Leave the reset rates for the later checks
+  foreach (loop_regs[i]) wr(loop_regs[i], reset_of(loop_regs[i]));
+  wr("STEP_SEC_LO", 0);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+endtask
+
 // One event source: its counter, if any, and its interrupt bit, if any
 typedef struct {
   string counter;
@@ -1359,6 +1507,7 @@ task automatic run_unit();
   unit_apply();
   unit_arm();
   unit_timing_frozen();
+  unit_write_refusal();
   unit_counters();
   unit_commands();
   unit_step_busy();
