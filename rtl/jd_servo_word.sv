@@ -53,8 +53,7 @@ module jd_servo_word (
   logic [TrackDepth-1:0] freq_q;
   logic [TrackDepth-1:0] loop_q;
   logic signed [DiffWidth-1:0] diff_q;
-  logic signed [DiffWidth-1:0] diff_minus_q;
-  logic signed [DiffWidth-1:0] diff_plus_q;
+  logic signed [DiffWidth-1:0] diff_wrap_q;
   logic signed [DiffWidth-1:0] diff_keep_q;
   logic diff_high_q;
   logic diff_low_q;
@@ -82,9 +81,9 @@ module jd_servo_word (
   logic signed [SumWidth-1:0] sum_q;
   logic integ_up_q;
   logic integ_down_q;
-  logic signed [SumWidth-1:0] word_sum_q;
-  logic word_high;
-  logic word_low;
+  logic signed [37:0] sum_term;
+  logic word_high_q;
+  logic word_low_q;
   logic windup;
   logic [IntegWidth-1:0] integ_q;
   logic [DacWidth-1:0] word_q;
@@ -110,8 +109,7 @@ module jd_servo_word (
       freq_q <= '0;
       loop_q <= '0;
       diff_q <= '0;
-      diff_minus_q <= '0;
-      diff_plus_q <= '0;
+      diff_wrap_q <= '0;
       diff_keep_q <= '0;
       diff_high_q <= 1'b0;
       diff_low_q <= 1'b0;
@@ -128,20 +126,15 @@ module jd_servo_word (
       // Wrap it into one interval
       diff_high_q <= diff_q >= half_span;
       diff_low_q <= diff_q < -half_span;
-      diff_minus_q <= diff_q - full_span;
-      diff_plus_q <= diff_q + full_span;
+      diff_wrap_q <= diff_q + (diff_q < 0 ? full_span : -full_span);
       diff_keep_q <= diff_q;
     end
   end
 
+  // Wrap only when out of range. A positive difference can only be too high and a negative one
+  // only too low, so one adder serves both directions.
   always_comb begin
-    if (diff_high_q) begin
-      diff_sel = diff_minus_q;
-    end else if (diff_low_q) begin
-      diff_sel = diff_plus_q;
-    end else begin
-      diff_sel = diff_keep_q;
-    end
+    diff_sel = (diff_high_q || diff_low_q) ? diff_wrap_q : diff_keep_q;
     if (diff_sel > DiffWidth'(32'sh7FFF_FFFF)) begin
       diff_sat = 32'sh7FFF_FFFF;
     end else if (diff_sel < DiffWidth'(32'sh8000_0000)) begin
@@ -199,15 +192,17 @@ module jd_servo_word (
 
   assign integ_valid = freq_q[IntegReady] || loop_q[IntegReady];
 
-  assign word_floor = word_sum_q >>> 16;
+  assign word_floor = sum_q >>> 16;
+
+  // Subtract one term from the integrator per cycle. sum_q holds I - 256·p of the integrator
+  // before the update in cycle k + 8, I - 256·i in cycle k + 9 and the word sum of the new
+  // integrator in cycle k + 11.
+  assign sum_term = integ_valid ? product : prop_q;
 
   // Stop integrating toward a word limit that the proportional term alone reaches
-  assign word_high = word_sum_q > SumWidth'({IntegWidth{1'b1}});
-  assign word_low = word_sum_q < 0;
-  assign windup = (word_high && integ_up_q) || (word_low && integ_down_q);
+  assign windup = (word_high_q && integ_up_q) || (word_low_q && integ_down_q);
 
-  // Update the integrator, then form the word. word_sum_q holds I - 256·p of the integrator
-  // before the update in the cycle of the update, and of the new one two cycles later.
+  // Update the integrator, then form the word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
@@ -215,7 +210,8 @@ module jd_servo_word (
       sum_q <= '0;
       integ_up_q <= 1'b0;
       integ_down_q <= 1'b0;
-      word_sum_q <= '0;
+      word_high_q <= 1'b0;
+      word_low_q <= 1'b0;
       integ_q <= '0;
       word_q <= MidScale;
       pending_q <= 1'b0;
@@ -225,10 +221,11 @@ module jd_servo_word (
     end else begin
       stage_q <= {stage_q[2:0], integ_valid};
       stage_freq_q <= {stage_freq_q[2:0], freq_q[IntegReady]};
-      sum_q <= $signed({12'd0, integ_q}) - (SumWidth'(product) <<< TermShift);
+      sum_q <= $signed({12'd0, integ_q}) - (SumWidth'(sum_term) <<< TermShift);
       integ_up_q <= product < 0;
       integ_down_q <= product > 0;
-      word_sum_q <= $signed({12'd0, integ_q}) - (SumWidth'(prop_q) <<< TermShift);
+      word_high_q <= sum_q > SumWidth'({IntegWidth{1'b1}});
+      word_low_q <= sum_q < 0;
 
       // Clamp the integrator
       if (stage_q[0] && !windup) begin
@@ -315,10 +312,10 @@ module jd_servo_word (
   `JD_WORD_ASSERT(a_hold_idle, op_i == WORD_HOLD |-> stage_q == '0 && !integ_valid)
   `JD_WORD_ASSERT(a_seed_idle, op_i == WORD_SEED |-> stage_q == '0 && !integ_valid)
   `JD_WORD_ASSERT(a_loop_word_only_active, loop_write |-> active_i)
-  `JD_WORD_ASSERT(a_windup_high, stage_q[0] && word_high && integ_up_q |=> integ_q == $past(integ_q
-                                                                                               ))
-  `JD_WORD_ASSERT(a_windup_low, stage_q[0] && word_low && integ_down_q |=> integ_q == $past(integ_q
-                                                                                               ))
+  `JD_WORD_ASSERT(a_windup_high, stage_q[0] && word_high_q && integ_up_q |=> integ_q == $past
+                                 (integ_q))
+  `JD_WORD_ASSERT(a_windup_low, stage_q[0] && word_low_q && integ_down_q |=> integ_q == $past
+                                (integ_q))
   `JD_WORD_ASSERT(a_freq_no_windup, stage_q[0] && stage_freq_q[0] |-> !windup)
 
   `undef JD_WORD_ASSERT

@@ -31,15 +31,15 @@ t + 1      Phase compared with H, and phase minus R
 t + 2      Nearest boundary selected, error in 31 bits of ns and 32 bits of fraction
 t + 3      Saturation, lock and window compares, step amount; state machine decides
 t + 4 = k  Flags, events, PHASE_ERR and the step command registered, pair difference (48 bits), proportional product requested
-k + 1      Low partial product of the proportional term, wrap compares, difference plus and minus R·2^16
+k + 1      Low partial product of the proportional term, wrap compares, difference moved by R·2^16 toward 0
 k + 2      High partial product, operand selected and saturated to 32 bits, integral product requested
 k + 3      Proportional partial products added, integral low partial product
 k + 4      Proportional shift, integral high partial product
 k + 5      Proportional rounding bit added, integral partial products added
 k + 6      Proportional term saturated to 38 bits, integral shift
 k + 7      Proportional term held, integral rounding bit added
-k + 8      Integral term saturated to 38 bits
-k + 9      Integrator minus the integral term, and I - 256·p of the integrator before the update
+k + 8      Integral term saturated to 38 bits, I - 256·p of the integrator before the update
+k + 9      Integrator minus the integral term, anti-windup test on I - 256·p
 k + 10     Integrator clamped, or held by the anti-windup test
 k + 11     Integrator minus the proportional term
 k + 12     Word clamped to 20 bits and offered to the DAC
@@ -52,7 +52,7 @@ One multiplier serves both terms. It forms a 17 x 17 signed product per cycle, t
 
 Timestamps are at least eight cycles apart and interval ends at least 533 cycles apart, while the integrator is read at k + 8 and written at k + 9, so two operations never overlap. An assertion checks that a seed or a holdover load never meets an operation in flight.
 
-The anti-windup test reuses the subtraction of the proportional term. ``word_sum_q`` holds I - 256·p in every cycle, so in cycle k + 9 it holds u of the integrator before the update and in cycle k + 11 the word sum of the new one. The integrator update in cycle k + 9 is dropped when u lies above the DAC range and the integral term is negative, or below 0 and the term is positive.
+One 48-bit subtractor takes a term from the integrator in every cycle: the integral term when it is ready and the proportional term otherwise. It therefore gives u of the integrator before the update in cycle k + 8, the new integrator in cycle k + 9 and the word sum of the new integrator in cycle k + 11. The anti-windup test registers whether u lies above the DAC range or below 0, and the integrator update is dropped when u lies above and the integral term is negative, or below and the term is positive. The pair difference is wrapped with one adder as well, because a positive difference can only be too high and a negative one only too low.
 
 Word widths
 -----------
