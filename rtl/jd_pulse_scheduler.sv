@@ -81,16 +81,21 @@ module jd_pulse_scheduler (
   logic run_carry_q;
   logic [31:0] run_frac_q;
   logic signed [31:0] sub_ns_q;
-  logic first_borrow_q;
   logic [31:0] start_frac_q;
   logic signed [31:0] start_ns_q;
-  logic signed [31:0] start_ns_less_q;
   logic [3:0] step_age_q;
   logic arm_step_q;
-  logic arm_preload;
   logic arm_load;
   logic arm_done;
   span_t start_value;
+  logic start_near_q;
+  logic [PlaceWidth-1:0] start_scaled_q;
+  logic place_arm;
+  window_t upper_multiples;
+  logic place_near;
+  span_t count_value;
+  logic [PlaceWidth-1:0] place_value;
+  place_t placement;
 
   // Step handling
   logic step1_valid_q;
@@ -114,7 +119,6 @@ module jd_pulse_scheduler (
   span_t event_op;
   logic hit;
   logic [2:0] hit_bin;
-  logic [2:0] next_bin;
   logic skip;
   logic signed [31:0] count_ns;
   logic count_carry;
@@ -185,7 +189,9 @@ module jd_pulse_scheduler (
     end
   end
 
-  jd_tb_multiples u_multiples (
+  jd_tb_multiples #(
+      .First(PlaceFirst)
+  ) u_multiples (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .addend_i(addend3_q),
@@ -247,10 +253,10 @@ module jd_pulse_scheduler (
       run_carry_q <= 1'b0;
       run_frac_q <= '0;
       sub_ns_q <= '0;
-      first_borrow_q <= 1'b0;
       start_frac_q <= '0;
       start_ns_q <= '0;
-      start_ns_less_q <= '0;
+      start_near_q <= 1'b0;
+      start_scaled_q <= '0;
       arm_step_q <= 1'b0;
     end else if (sched_cmd_i.disarm) begin
       arm_count_q <= '0;
@@ -293,18 +299,27 @@ module jd_pulse_scheduler (
             {31'd0, run_carry_q}
         );
         7: begin
-          {first_borrow_q, start_frac_q} <= 33'd0 - {1'b0, run_frac_q};
-          start_ns_q <= $signed(total_q[31:0]) - sub_ns_q;
-          start_ns_less_q <= $signed(total_q[31:0]) - sub_ns_q - 32'sd1;
+          // Take the borrow of the negated fraction as a missing carry-in
+          start_frac_q <= -run_frac_q;
+          start_ns_q <= $signed(
+              total_q[31:0]
+          ) + $signed(
+              ~sub_ns_q
+          ) + $signed(
+              {31'd0, run_frac_q == '0}
+          );
+        end
+        8: begin
+          start_near_q   <= start_value.ns[31:PlaceNsBits] == '0;
+          start_scaled_q <= place_scaled(start_value, 1'b0) + PlaceWidth'(multiples[PlaceFirst]);
         end
         default: ;
       endcase
     end
   end
 
-  assign start_value.ns = first_borrow_q ? start_ns_less_q : start_ns_q;
+  assign start_value.ns = start_ns_q;
   assign start_value.frac = start_frac_q;
-  assign arm_preload = (arm_count_q == 4'(ArmSteps - 1));
   assign arm_load = (arm_count_q == 4'(ArmSteps)) && !sched_cmd_i.disarm;
   assign arm_done = arm_load && arm_ok_q && !arm_step_q && !step_i.valid && !armed_q;
 
@@ -380,28 +395,38 @@ module jd_pulse_scheduler (
       {1'b0, since_q}
   ) > 33'(min_spacing_q >>> 3) || ($signed(
       {1'b0, since_q}
-  ) == 33'(min_spacing_q >>> 3) && next_bin >= min_spacing_q[2:0]);
+  ) == 33'(min_spacing_q >>> 3) && placement.bin >= min_spacing_q[2:0]);
   assign veto = !armed_q || sched_cmd_i.disarm || (!first_q && (!div_done_q || !spacing_ok));
 
   assign event_op = hit ? launch_op_q : skip_op_q;
 
+  // Place the count one cycle ahead, or the start value in the load cycle of an arm
+  // A disarmed countdown is vetoed and reloaded by the arm, so it does not need its own placement
+  // in that cycle. The start value lands in the first cycle, so it is placed one addend ahead.
+  assign upper_multiples = multiples[2*PlaceFirst:PlaceFirst];
+  assign place_arm = (arm_count_q == 4'(ArmSteps)) && !armed_q;
+  assign place_near = place_arm ? start_near_q : count_ns[31:PlaceNsBits] == '0;
+  assign count_value.ns = count_ns;
+  assign count_value.frac = count_frac;
+  assign place_value = place_arm ? start_scaled_q : place_scaled(count_value, count_carry);
+  assign placement = place(place_near, place_value, upper_multiples);
+
   jd_tb_countdown u_countdown (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .multiples_i(multiples),
       .tick_i(tick_q),
       .event_i(event_op),
       .alt_valid_i(alt_pending_q),
       .alt_fresh_i(alt_fresh_q),
       .alt_i(alt_q),
       .veto_i(veto),
-      .preload_i(arm_preload),
-      .preload_value_i(start_value),
+      .next_place_i(placement),
       .load_i(arm_done),
+      .load_value_i(start_value),
+      .load_place_i(placement),
       .alt_taken_o(alt_taken),
       .hit_o(hit),
       .bin_o(hit_bin),
-      .bin_next_o(next_bin),
       .skip_o(skip),
       .value_ns_o(count_ns),
       .value_carry_o(count_carry),
@@ -544,6 +569,7 @@ module jd_pulse_scheduler (
   end
 
   // Compute the launch time at the pin and the residual below it
+  // Only multiples 8 and up are kept, so multiple j is taken as multiple 8+j less one addend.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_valid_q <= '0;
@@ -573,8 +599,9 @@ module jd_pulse_scheduler (
       desc_residual2_q <= desc_residual_q;
 
       ser_offset_q <= lead - multiples[LaunchOutLatencyBins];
-      desc_offset_q <= ser_offset_q + multiples[stage1_bin_q];
-      desc_rest_q <= mult_t'({stage1_whole_q, stage1_frac_q, lead_excess}) - multiples[stage1_bin_q];
+      desc_offset_q <= ser_offset_q + upper_multiples[stage1_bin_q] - multiples[PlaceFirst];
+      desc_rest_q <= mult_t'({stage1_whole_q, stage1_frac_q, lead_excess}) + multiples[PlaceFirst]
+                     - upper_multiples[stage1_bin_q];
 
       desc_carry_q <= ({1'b0, time_i.frac} + {1'b0, desc_offset_q[34:3]}) >= 33'h1_0000_0000;
       desc_whole_q <= desc_offset_q[MultWidth-1:35];
@@ -612,7 +639,7 @@ module jd_pulse_scheduler (
   assign unused = ^{
     tb_regs_i.des_latency, tb_regs_i.ref_interval, tb_regs_i.pps_width, servo_status_i, entry,
     div_rem_q[DivisorBits], desc_rest_q[18:0], desc_offset_q[2:0], desc_time2_q.frac,
-    desc_time2_q.ns, desc_time1_q.frac, count_ns[31:8], step_i
+    desc_time2_q.ns, desc_time1_q.frac, count_ns[31:8], step_i, multiples[PlaceFirst-1:0]
   };
 
   // Invariants
@@ -627,6 +654,9 @@ module jd_pulse_scheduler (
   `JD_SCHED_ASSERT(a_step_applied_first, step2_valid_q |-> !alt_pending_q && !step1_valid_q)
   `JD_SCHED_ASSERT(a_alt_prompt, alt_pending_q && !alt_fresh_q && !hit |-> alt_taken)
   `JD_SCHED_ASSERT(a_arm_once, arm_done |-> !armed_q)
+  `JD_SCHED_ASSERT(a_arm_placed, arm_done |-> place_arm)
+  `JD_SCHED_ASSERT(a_place_vetoed, place_arm |-> veto && !alt_pending_q)
+  `JD_SCHED_ASSERT(a_start_held, arm_count_q == 4'(ArmSteps - 1) |=> $stable(start_value))
 
   `undef JD_SCHED_ASSERT
 

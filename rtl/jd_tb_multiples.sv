@@ -2,7 +2,9 @@
 
 // The reset also disables the assertions
 // verilator lint_off SYNCASYNCNET
-module jd_tb_multiples (
+module jd_tb_multiples #(
+    parameter int First = 0
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  jd_pkg::addend_t       addend_i,
@@ -37,13 +39,13 @@ module jd_tb_multiples (
     end
   end
 
-  // Add the two halves
+  // Add the two halves of the multiples in use
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       multiples_o <= '0;
     end else begin
-      for (int unsigned j = 0; j < NumMultiples; j++) begin
-        multiples_o[j] <= low_q[j] + high_q[j];
+      for (int j = 0; j < NumMultiples; j++) begin
+        multiples_o[j] <= (j >= First) ? low_q[j] + high_q[j] : '0;
       end
     end
   end

@@ -64,8 +64,6 @@ module jd_tb_step (
   logic [23:0] sec_high_q;
   logic signed [32:0] ns1_q;
   logic signed [32:0] ns2_q;
-  logic signed [32:0] ns_over_q;
-  logic signed [32:0] ns_under_q;
   logic [NsWidth-1:0] new_ns_q;
   logic signed [1:0] adjust_q;
   logic [24:0] new_sec_low_q;
@@ -82,6 +80,8 @@ module jd_tb_step (
   logic [9:0] run_ns;
   logic [31:0] run_frac;
   logic [47:0] adjust_wide;
+  logic signed [32:0] ns_over;
+  logic signed [32:0] ns_under;
   mult_t lead_round;
   logic unused;
 
@@ -90,6 +90,8 @@ module jd_tb_step (
   assign run_frac = {addend_q.frac[25:0], 6'd0};
   assign adjust_wide = {{46{adjust_q[1]}}, adjust_q};
   assign lead_round = ser_lead_i + mult_t'(7);
+  assign ns_over = ns2_q - 33'(Billion);
+  assign ns_under = ns2_q + 33'(Billion);
 
   // Count the sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,8 +130,6 @@ module jd_tb_step (
       sec_high_q <= '0;
       ns1_q <= '0;
       ns2_q <= '0;
-      ns_over_q <= '0;
-      ns_under_q <= '0;
       new_ns_q <= '0;
       adjust_q <= '0;
       new_sec_low_q <= '0;
@@ -147,15 +147,11 @@ module jd_tb_step (
         end
         3: ns2_q <= ns1_q + $signed({23'd0, run_ns}) + $signed({32'd0, carry2_q});
         4: begin
-          ns_over_q  <= ns2_q - 33'(Billion);
-          ns_under_q <= ns2_q + 33'(Billion);
-        end
-        5: begin
-          if (!ns_over_q[32]) begin
-            new_ns_q <= ns_over_q[NsWidth-1:0];
+          if (!ns_over[32]) begin
+            new_ns_q <= ns_over[NsWidth-1:0];
             adjust_q <= 2'sd1;
           end else if (ns2_q[32]) begin
-            new_ns_q <= ns_under_q[NsWidth-1:0];
+            new_ns_q <= ns_under[NsWidth-1:0];
             adjust_q <= -2'sd1;
           end else begin
             new_ns_q <= ns2_q[NsWidth-1:0];
@@ -242,7 +238,7 @@ module jd_tb_step (
     end
   end
 
-  assign unused = ^{ns_over_q[32:NsWidth], ns_under_q[32:NsWidth], lead_round[2:0]};
+  assign unused = ^{ns_over[31:NsWidth], ns_under[32:NsWidth], lead_round[2:0]};
 
   assign busy_o = (count_q != '0);
   assign x_preload_o = (count_q == SequenceWidth'(AtTimeLoad - 3));

@@ -54,14 +54,21 @@ module jd_time_base (
   logic x_preload;
   logic x_load;
   span_t x_value;
+  place_t x_place_q;
   logic phase_preload;
   logic phase_load;
   span_t phase_value;
+  place_t phase_place_q;
+  span_t load_value;
+  place_t load_place;
+  place_t x_next_place;
+  place_t phase_next_place;
   logic time_load;
   tai_t time_value;
   logic time_top;
 
   multiples_t multiples;
+  window_t upper_multiples;
   mult_t ser_lead;
   span_t tick_q;
   logic [NsWidth-1:0] x_interval_q;
@@ -73,9 +80,13 @@ module jd_time_base (
   logic pps_on_q;
   logic phase_on_q;
 
-  logic [37:0] x_unused;
+  logic [1:0] x_unused;
   logic signed [31:0] x_value_ns;
-  logic [7:0] phase_unused;
+  logic x_carry;
+  logic [31:0] x_frac;
+  span_t x_count;
+  span_t phase_count;
+  logic [4:0] phase_unused;
   logic x_hit;
   logic [2:0] x_bin;
   logic phase_hit;
@@ -272,35 +283,65 @@ module jd_time_base (
     end
   end
 
-  jd_tb_multiples u_multiples (
+  jd_tb_multiples #(
+      .First(PlaceFirst)
+  ) u_multiples (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .addend_i(addend3_q),
       .multiples_o(multiples)
   );
 
+  assign upper_multiples = multiples[2*PlaceFirst:PlaceFirst];
+
+  // Place each loaded value with one shared set of comparators
+  // The two preloads fall in different cycles, and each value stays until its load.
+  assign load_value = phase_preload ? phase_value : x_value;
+  assign load_place = place_load(load_value, upper_multiples);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_place_q <= '0;
+      phase_place_q <= '0;
+    end else begin
+      if (x_preload) begin
+        x_place_q <= load_place;
+      end
+      if (phase_preload) begin
+        phase_place_q <= load_place;
+      end
+    end
+  end
+
+  // Place each running count one cycle ahead
+  assign x_count.ns = x_value_ns;
+  assign x_count.frac = x_frac;
+  assign x_next_place = place_count(x_count, x_carry, upper_multiples);
+  assign phase_count.ns = phase_ns;
+  assign phase_count.frac = phase_frac;
+  assign phase_next_place = place_count(phase_count, phase_carry, upper_multiples);
+
   // Count down to the next PPS edge, two cycles ahead of the port
   jd_tb_countdown u_pps_countdown (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .multiples_i(multiples),
       .tick_i(tick_q),
       .event_i(x_event_q),
       .alt_valid_i(1'b0),
       .alt_fresh_i(1'b0),
       .alt_i('0),
       .veto_i(1'b0),
-      .preload_i(x_preload),
-      .preload_value_i(x_value),
+      .next_place_i(x_next_place),
       .load_i(x_load),
+      .load_value_i(x_value),
+      .load_place_i(x_place_q),
       .alt_taken_o(x_unused[0]),
       .hit_o(x_hit),
       .bin_o(x_bin),
-      .bin_next_o(x_unused[3:1]),
-      .skip_o(x_unused[4]),
+      .skip_o(x_unused[1]),
       .value_ns_o(x_value_ns),
-      .value_carry_o(x_unused[5]),
-      .value_frac_o(x_unused[37:6])
+      .value_carry_o(x_carry),
+      .value_frac_o(x_frac)
   );
 
   assign pps_start = x_hit && pps_on_q && tb_regs_i.pps_width != '0;
@@ -318,21 +359,20 @@ module jd_time_base (
   jd_tb_countdown u_phase_countdown (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .multiples_i(multiples),
       .tick_i(tick_q),
       .event_i(phase_event_q),
       .alt_valid_i(1'b0),
       .alt_fresh_i(1'b0),
       .alt_i('0),
       .veto_i(1'b0),
-      .preload_i(phase_preload),
-      .preload_value_i(phase_value),
+      .next_place_i(phase_next_place),
       .load_i(phase_load),
+      .load_value_i(phase_value),
+      .load_place_i(phase_place_q),
       .alt_taken_o(phase_unused[0]),
       .hit_o(phase_hit),
       .bin_o(phase_unused[3:1]),
-      .bin_next_o(phase_unused[6:4]),
-      .skip_o(phase_unused[7]),
+      .skip_o(phase_unused[4]),
       .value_ns_o(phase_ns),
       .value_carry_o(phase_carry),
       .value_frac_o(phase_frac)
@@ -372,7 +412,12 @@ module jd_time_base (
   end
 
   assign unused = ^{
-    tb_regs_i.des_latency, frac_ahead[31:0], phase_hit, x_unused, x_value_ns, phase_unused
+    tb_regs_i.des_latency,
+    frac_ahead[31:0],
+    phase_hit,
+    x_unused,
+    phase_unused,
+    multiples[PlaceFirst-1:0]
   };
 
   assign time_o = time_q;
@@ -391,6 +436,9 @@ module jd_time_base (
                 carry_q == (({1'b0, time_q.frac} + {1'b0, addend3_q.frac}) >= 33'h1_0000_0000))
   `JD_TB_ASSERT(a_step_notice, step_o.valid |-> busy)
   `JD_TB_ASSERT(a_servo_held_started, servo_held_q.valid ##1 !servo_held_q.valid |-> busy)
+  `JD_TB_ASSERT(a_preloads_apart, !(x_preload && phase_preload))
+  `JD_TB_ASSERT(a_x_value_held, x_preload |=> x_load && $stable(x_value))
+  `JD_TB_ASSERT(a_phase_value_held, phase_preload |=> phase_load && $stable(phase_value))
   `JD_TB_ASSERT(a_pps_edge_rises, pps_start && x_bin == '0 |=> !pps_out_ser_o[SerBins-1])
   // The phase port lags the interval register by one cycle, so it is checked against the last one
   `JD_TB_ASSERT(a_phase_range, !$past(phase_on_q) || ref_phase_ns_o < $past(phase_interval_q))
