@@ -36,17 +36,29 @@ module jd_tb_step (
 
   localparam int unsigned SequenceWidth = 6;
   localparam int unsigned DivisorWidth = 2 * NsWidth - 1;
+  localparam int unsigned AluWidth = 33;
   localparam int unsigned TopBlock = (NsPerSecond - 64) / 64;
   localparam logic signed [31:0] Billion = 32'sd1_000_000_000;
 
   // Sequence points, in cycles after the request
-  localparam int unsigned AtDivStart = 6;
+  localparam int unsigned AtFrac = 1;
+  localparam int unsigned AtRunFrac = 2;
+  localparam int unsigned AtNs = 3;
+  localparam int unsigned AtRunNs = 4;
+  localparam int unsigned AtOver = 5;
+  localparam int unsigned AtUnder = 6;
+  localparam int unsigned AtDivStart = 7;
   localparam int unsigned AtDivEnd = AtDivStart + NsWidth;
   localparam int unsigned AtPhase = AtDivEnd + 1;
-  localparam int unsigned AtLeadFrac = AtPhase + 1;
+  localparam int unsigned AtPhaseFrac = AtPhase + 1;
+  localparam int unsigned AtLeadFrac = AtPhaseFrac + 1;
   localparam int unsigned AtLeadNs = AtLeadFrac + 1;
   localparam int unsigned AtLeadWrap = AtLeadNs + 1;
-  localparam int unsigned AtFlags = AtLeadWrap + 1;
+  localparam int unsigned AtSecLow = AtLeadWrap + 1;
+  localparam int unsigned AtSecHigh = AtSecLow + 1;
+  localparam int unsigned AtNewSecLow = AtSecHigh + 1;
+  localparam int unsigned AtNewSecHigh = AtNewSecLow + 1;
+  localparam int unsigned AtFlags = AtNewSecHigh + 1;
   localparam int unsigned AtNotice = StepLatency - StepNotice - 1;
   localparam int unsigned AtTimeLoad = StepLatency - 1;
 
@@ -58,14 +70,12 @@ module jd_tb_step (
 
   logic carry1_q;
   logic carry2_q;
-  logic [31:0] frac1_q;
-  logic [31:0] frac2_q;
-  logic [24:0] sec_low_q;
-  logic [23:0] sec_high_q;
-  logic signed [32:0] ns1_q;
-  logic signed [32:0] ns2_q;
+  logic [31:0] frac_q;
+  logic signed [32:0] ns_q;
   logic [NsWidth-1:0] new_ns_q;
   logic signed [1:0] adjust_q;
+  logic [24:0] sec_low_q;
+  logic [23:0] sec_high_q;
   logic [24:0] new_sec_low_q;
   logic [23:0] new_sec_high_q;
 
@@ -80,9 +90,12 @@ module jd_tb_step (
   logic [9:0] run_ns;
   logic [31:0] run_frac;
   logic [47:0] adjust_wide;
-  logic signed [32:0] ns_over;
-  logic signed [32:0] ns_under;
   mult_t lead_round;
+  logic dividing;
+  logic [AluWidth-1:0] alu_a;
+  logic [AluWidth-1:0] alu_b;
+  logic alu_carry;
+  logic [AluWidth-1:0] alu_sum;
   logic unused;
 
   // Advance over the 64 cycles, which is 64 addends
@@ -90,8 +103,6 @@ module jd_tb_step (
   assign run_frac = {addend_q.frac[25:0], 6'd0};
   assign adjust_wide = {{46{adjust_q[1]}}, adjust_q};
   assign lead_round = ser_lead_i + mult_t'(7);
-  assign ns_over = ns2_q - 33'(Billion);
-  assign ns_under = ns2_q + 33'(Billion);
 
   // Count the sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,47 +130,133 @@ module jd_tb_step (
     end
   end
 
-  // Add the step and the run to the snapshot
+  // Choose the operands of the one adder, one operation per cycle
+  // Subtractions take the inverted operand and a carry-in of 1, so bit 32 of the sum is the
+  // borrow or the sign.
+  assign dividing = count_q > SequenceWidth'(AtDivStart) && count_q <= SequenceWidth'(AtDivEnd);
+
+  always_comb begin
+    alu_a = '0;
+    alu_b = '0;
+    alu_carry = 1'b0;
+    case (count_q)
+      SequenceWidth'(AtFrac): begin
+        alu_a = {1'b0, snap_q.frac};
+        alu_b = {1'b0, request_q.frac};
+      end
+      SequenceWidth'(AtRunFrac): begin
+        alu_a = {1'b0, frac_q};
+        alu_b = {1'b0, run_frac};
+      end
+      SequenceWidth'(AtNs): begin
+        alu_a = {3'd0, snap_q.ns};
+        alu_b = 33'(request_q.ns);
+        alu_carry = carry1_q;
+      end
+      SequenceWidth'(AtRunNs): begin
+        alu_a = ns_q;
+        alu_b = {23'd0, run_ns};
+        alu_carry = carry2_q;
+      end
+      SequenceWidth'(AtOver): begin
+        alu_a = ns_q;
+        alu_b = ~33'(Billion);
+        alu_carry = 1'b1;
+      end
+      SequenceWidth'(AtUnder): begin
+        alu_a = ns_q;
+        alu_b = 33'(Billion);
+      end
+      SequenceWidth'(AtPhase): begin
+        alu_a = {3'd0, interval_q};
+        alu_b = ~{3'd0, remainder_q};
+        alu_carry = frac_q == '0;
+      end
+      SequenceWidth'(AtPhaseFrac): begin
+        alu_b = ~{1'b0, frac_q};
+        alu_carry = 1'b1;
+      end
+      SequenceWidth'(AtLeadFrac): begin
+        alu_a = {1'b0, phase_count_q.frac};
+        alu_b = ~{1'b0, lead_q.frac};
+        alu_carry = 1'b1;
+      end
+      SequenceWidth'(AtLeadNs): begin
+        alu_a = 33'(phase_count_q.ns);
+        alu_b = ~33'(lead_q.ns);
+        alu_carry = !borrow_q;
+      end
+      SequenceWidth'(AtLeadWrap): begin
+        alu_a = 33'(x_count_q.ns);
+        alu_b = {3'd0, interval_q};
+      end
+      SequenceWidth'(AtSecLow): begin
+        alu_a = {9'd0, snap_q.sec[23:0]};
+        alu_b = {9'd0, request_q.sec[23:0]};
+      end
+      SequenceWidth'(AtSecHigh): begin
+        alu_a = {9'd0, snap_q.sec[47:24]};
+        alu_b = {9'd0, request_q.sec[47:24]};
+        alu_carry = sec_low_q[24];
+      end
+      SequenceWidth'(AtNewSecLow): begin
+        alu_a = {9'd0, sec_low_q[23:0]};
+        alu_b = {9'd0, adjust_wide[23:0]};
+      end
+      SequenceWidth'(AtNewSecHigh): begin
+        alu_a = {9'd0, sec_high_q};
+        alu_b = {9'd0, adjust_wide[47:24]};
+        alu_carry = new_sec_low_q[24];
+      end
+      default: begin
+        if (dividing) begin
+          alu_a = {3'd0, remainder_q};
+          alu_b = ~{3'd0, divisor_q[NsWidth-1:0]};
+          alu_carry = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  assign alu_sum = alu_a + alu_b + AluWidth'(alu_carry);
+
+  // Add the step and the run to the snapshot, then bring the nanoseconds into range
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carry1_q <= 1'b0;
       carry2_q <= 1'b0;
-      frac1_q <= '0;
-      frac2_q <= '0;
-      sec_low_q <= '0;
-      sec_high_q <= '0;
-      ns1_q <= '0;
-      ns2_q <= '0;
+      frac_q <= '0;
+      ns_q <= '0;
       new_ns_q <= '0;
       adjust_q <= '0;
+      sec_low_q <= '0;
+      sec_high_q <= '0;
       new_sec_low_q <= '0;
       new_sec_high_q <= '0;
     end else begin
       case (count_q)
-        1: begin
-          {carry1_q, frac1_q} <= {1'b0, snap_q.frac} + {1'b0, request_q.frac};
-          sec_low_q <= {1'b0, snap_q.sec[23:0]} + {1'b0, request_q.sec[23:0]};
-        end
-        2: begin
-          {carry2_q, frac2_q} <= {1'b0, frac1_q} + {1'b0, run_frac};
-          ns1_q <= $signed({3'd0, snap_q.ns}) + 33'(request_q.ns) + $signed({32'd0, carry1_q});
-          sec_high_q <= snap_q.sec[47:24] + request_q.sec[47:24] + 24'(sec_low_q[24]);
-        end
-        3: ns2_q <= ns1_q + $signed({23'd0, run_ns}) + $signed({32'd0, carry2_q});
-        4: begin
-          if (!ns_over[32]) begin
-            new_ns_q <= ns_over[NsWidth-1:0];
+        SequenceWidth'(AtFrac): {carry1_q, frac_q} <= alu_sum;
+        SequenceWidth'(AtRunFrac): {carry2_q, frac_q} <= alu_sum;
+        SequenceWidth'(AtNs), SequenceWidth'(AtRunNs): ns_q <= alu_sum;
+        SequenceWidth'(AtOver): begin
+          if (!alu_sum[AluWidth-1]) begin
+            new_ns_q <= alu_sum[NsWidth-1:0];
             adjust_q <= 2'sd1;
-          end else if (ns2_q[32]) begin
-            new_ns_q <= ns_under[NsWidth-1:0];
-            adjust_q <= -2'sd1;
           end else begin
-            new_ns_q <= ns2_q[NsWidth-1:0];
+            new_ns_q <= ns_q[NsWidth-1:0];
             adjust_q <= 2'sd0;
           end
         end
-        6: new_sec_low_q <= {1'b0, sec_low_q[23:0]} + {1'b0, adjust_wide[23:0]};
-        7: new_sec_high_q <= sec_high_q + adjust_wide[47:24] + 24'(new_sec_low_q[24]);
+        SequenceWidth'(AtUnder): begin
+          if (ns_q[AluWidth-1]) begin
+            new_ns_q <= alu_sum[NsWidth-1:0];
+            adjust_q <= -2'sd1;
+          end
+        end
+        SequenceWidth'(AtSecLow): sec_low_q <= alu_sum[24:0];
+        SequenceWidth'(AtSecHigh): sec_high_q <= alu_sum[23:0];
+        SequenceWidth'(AtNewSecLow): new_sec_low_q <= alu_sum[24:0];
+        SequenceWidth'(AtNewSecHigh): new_sec_high_q <= alu_sum[23:0];
         default: ;
       endcase
     end
@@ -173,9 +270,9 @@ module jd_tb_step (
     end else if (count_q == SequenceWidth'(AtDivStart)) begin
       remainder_q <= new_ns_q;
       divisor_q   <= DivisorWidth'(interval_q) << (NsWidth - 1);
-    end else if (count_q > SequenceWidth'(AtDivStart) && count_q <= SequenceWidth'(AtDivEnd)) begin
-      if (divisor_q[DivisorWidth-1:NsWidth] == '0 && divisor_q[NsWidth-1:0] <= remainder_q) begin
-        remainder_q <= remainder_q - divisor_q[NsWidth-1:0];
+    end else if (dividing) begin
+      if (divisor_q[DivisorWidth-1:NsWidth] == '0 && !alu_sum[AluWidth-1]) begin
+        remainder_q <= alu_sum[NsWidth-1:0];
       end
       divisor_q <= divisor_q >> 1;
     end
@@ -192,30 +289,20 @@ module jd_tb_step (
     end else begin
       case (count_q)
         SequenceWidth'(AtPhase): begin
-          if (remainder_q == '0 && frac2_q == '0) begin
-            phase_count_q <= '0;
+          if (remainder_q == '0 && frac_q == '0) begin
+            phase_count_q.ns <= '0;
           end else begin
-            phase_count_q.ns <= $signed(
-                {2'd0, interval_q}
-            ) - $signed(
-                {2'd0, remainder_q}
-            ) - $signed(
-                {31'd0, frac2_q != '0}
-            );
-            phase_count_q.frac <= -frac2_q;
+            phase_count_q.ns <= alu_sum[31:0];
           end
           lead_q.ns   <= $signed(32'(lead_round[MultWidth-1:35]));
           lead_q.frac <= lead_round[34:3];
         end
-        SequenceWidth'(AtLeadFrac): begin
-          {borrow_q, x_count_q.frac} <= {1'b0, phase_count_q.frac} - {1'b0, lead_q.frac};
-        end
-        SequenceWidth'(AtLeadNs): begin
-          x_count_q.ns <= phase_count_q.ns - lead_q.ns - $signed({31'd0, borrow_q});
-        end
+        SequenceWidth'(AtPhaseFrac): phase_count_q.frac <= alu_sum[31:0];
+        SequenceWidth'(AtLeadFrac): {borrow_q, x_count_q.frac} <= alu_sum;
+        SequenceWidth'(AtLeadNs): x_count_q.ns <= alu_sum[31:0];
         SequenceWidth'(AtLeadWrap): begin
           if (x_count_q.ns[31]) begin
-            x_count_q.ns <= x_count_q.ns + $signed({2'd0, interval_q});
+            x_count_q.ns <= alu_sum[31:0];
           end
         end
         SequenceWidth'(AtFlags): begin
@@ -238,7 +325,7 @@ module jd_tb_step (
     end
   end
 
-  assign unused = ^{ns_over[31:NsWidth], ns_under[32:NsWidth], lead_round[2:0]};
+  assign unused = ^{lead_round[2:0]};
 
   assign busy_o = (count_q != '0);
   assign x_preload_o = (count_q == SequenceWidth'(AtTimeLoad - 3));
@@ -251,7 +338,7 @@ module jd_tb_step (
   assign time_value_o = '{
           sec: {new_sec_high_q, new_sec_low_q[23:0]},
           ns: new_ns_q,
-          frac: frac2_q
+          frac: frac_q
       };
   assign time_top_o = top_flag_q;
 
@@ -262,6 +349,8 @@ module jd_tb_step (
   `JD_STEP_ASSERT(
       a_remainder_in_range,
       count_q == SequenceWidth'(AtPhase) && interval_q != '0 |-> remainder_q < interval_q)
+  `JD_STEP_ASSERT(a_one_adjust,
+                  count_q == SequenceWidth'(AtUnder) && ns_q[AluWidth-1] |-> adjust_q == 2'sd0)
 
   `undef JD_STEP_ASSERT
 
