@@ -114,6 +114,12 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - Reset in mid-traffic with a selection on and the partners reset too, and an APB access set up in the first cycle after reset.
    * - ``win_overlap``, ``win_pending``, ``nco_retune_off0``, ``nco_retune_off2``
      - A launch whose window would overlap the previous one, refused and counted, and an NCO increment change with the window at the smallest offsets, with the head bins flagged.
+   * - ``nco_retune_off60``, ``nco_retune_off120``
+     - An NCO increment change with the window starting part of the filter reach after the change (11 head bins unsettled) and past it (none), with the stored samples of every kept bin checked against the model turned by the NCO's phase at the change.
+   * - ``carrier_shift``
+     - Carrier phase shifts between pulses of a band-limited echo, with every bin past the echo onset turned by the shift to within the image bound of the sample path specification.
+   * - ``full_scale_servo``, ``near_full_scale_servo``
+     - Echoes above and just below converter full scale (with the trimmed samples saturated in the first), while the PPS servo loop runs and steps the time base, with the pulses before the first reference edge checked against the model.
 
 Protocol models and formal
 --------------------------

@@ -234,6 +234,12 @@ module jd_dc_mf
       dc_q.ovr <= meta_q[MetaDepth].tag.ovr;
       dc_q.x <= x_result_q;
       dc_q.y <= '{i: result[0], q: result[1]};
+
+      // Blank a bin whose filters still hold samples mixed with an older increment
+      if (meta_q[MetaDepth].tag.unsettled) begin
+        dc_q.x <= '0;
+        dc_q.y <= '0;
+      end
       if (meta_q[MetaDepth].valid && meta_q[MetaDepth].tag.side.win) begin
         last_bin_q <= meta_q[MetaDepth].tag.side.sop ? '0 : last_bin_q + 1'b1;
       end

@@ -31,6 +31,10 @@ module jd_dc_mixer
   ring_idx_t ring_prev_q;
   logic [PhaseWidth-1:0] inc_q;
   logic [PhaseWidth-1:0] inc;
+  logic [SettleWidth-1:0] settle_count_q;
+  logic [SettleWidth-1:0] settle_count;
+  logic unsettled;
+  logic slot_unsettled_q;
   logic [PhaseWidth-1:0] acc_q;
   logic [AdcLanes-1:0][PhaseWidth-1:0] phase_q;
 
@@ -84,6 +88,25 @@ module jd_dc_mixer
     if ((adc_i.side.sop && !sop_prev_q)
         || (!adc_i.side.win && adc_i.side.ring_idx != ring_prev_q)) begin
       inc = ring_i[adc_i.side.ring_idx].cfg.nco_inc;
+    end
+  end
+
+  // Count the cycles since the increment last changed. A bin is unsettled while its oldest
+  // filter sample, FilterReach cycles before its slot start, precedes the change.
+  assign settle_count = (inc != inc_q) ? '0 : settle_count_q;
+  assign unsettled = first_q ? (settle_count < SettleWidth'(FilterReach)) : slot_unsettled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_count_q   <= SettleWidth'(FilterReach);
+      slot_unsettled_q <= 1'b0;
+    end else begin
+      if (settle_count < SettleWidth'(FilterReach)) begin
+        settle_count_q <= settle_count + 1'b1;
+      end else begin
+        settle_count_q <= settle_count;
+      end
+      slot_unsettled_q <= unsettled;
     end
   end
 
@@ -204,7 +227,7 @@ module jd_dc_mixer
         tag_q[stage] <= '0;
       end
     end else begin
-      tag_q[0] <= '{first: first_q, ovr: adc_i.ovr, side: adc_i.side};
+      tag_q[0] <= '{first: first_q, unsettled: unsettled, ovr: adc_i.ovr, side: adc_i.side};
       for (int stage = 1; stage < Latency; stage++) begin
         tag_q[stage] <= tag_q[stage-1];
       end

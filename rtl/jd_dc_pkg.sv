@@ -16,6 +16,10 @@ package jd_dc_pkg;
   localparam int unsigned MfBaseShift = 12;
   localparam int unsigned MfShiftWidth = 4;
 
+  // Cycles from the newest sample back to the oldest that the filters of one bin use
+  localparam int unsigned FilterReach = 53;
+  localparam int unsigned SettleWidth = $clog2(FilterReach + 1);
+
   // Half-band coefficients, centre tap 2^16, each set sums to 2^17
   localparam int unsigned Hb1Pairs = 4;
   localparam int unsigned Hb2Pairs = 10;
@@ -60,6 +64,7 @@ package jd_dc_pkg;
   // Sideband of one cycle inside the downconverter
   typedef struct packed {
     logic first;
+    logic unsettled;
     logic ovr;
     jd_pkg::side_t side;
   } dc_tag_t;

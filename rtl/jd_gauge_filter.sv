@@ -40,10 +40,6 @@ module jd_gauge_filter (
   localparam logic signed [SumWidth-1:0] SumZero = '0;
   localparam logic signed [OutWidth-1:0] OutMax = 16'sh7fff;
   localparam logic signed [OutWidth-1:0] OutMin = 16'sh8001;
-  localparam int unsigned RetuneBins = 27;
-
-  // The NCO's own reset increment, which is also NCO_INC's reset value
-  localparam logic [31:0] ResetIncrement = 32'h3000_0000;
 
   // Pulse settings used by every stage
   typedef struct packed {
@@ -106,29 +102,6 @@ module jd_gauge_filter (
     end
   end
 
-  // Spot a pulse whose NCO increment differs from the previous pulse's. The
-  // filters of its first 27 bins can reach back to samples mixed with the old
-  // increment, so those bins store zero samples and the next pulse finds them
-  // faded instead of taking a wrong step.
-  logic [31:0] last_inc_q;
-  logic retune_q;
-  logic retune;
-  logic retune_bin;
-  logic drop1_q;
-
-  assign retune = dm_i.hdr.sop ? (ring_entry.cfg.nco_inc != last_inc_q) : retune_q;
-  assign retune_bin = retune && (dm_i.hdr.bin < BinWidth'(RetuneBins));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_inc_q <= ResetIncrement;
-      retune_q   <= 1'b0;
-    end else if (dm_i.hdr.valid && dm_i.hdr.sop) begin
-      last_inc_q <= ring_entry.cfg.nco_inc;
-      retune_q   <= retune;
-    end
-  end
-
   // Stage 1: register the bin
   bin_info_t info1_q;
   logic [PhaseWidth-1:0] phase1_q;
@@ -159,7 +132,6 @@ module jd_gauge_filter (
       phase1_q  <= dm_i.phase;
       step1_q   <= dm_i.step;
       record1_q <= dm_i.record;
-      drop1_q   <= retune_bin;
     end
   end
 
@@ -220,10 +192,6 @@ module jd_gauge_filter (
       step2_q   <= step1_q;
       record2_q <= record1_q;
       edge2_q   <= edge1;
-      if (drop1_q) begin
-        record2_q.prev_x <= '0;
-        record2_q.prev_y <= '0;
-      end
     end
   end
 

@@ -83,6 +83,8 @@ NCO and mixer
 
 The accumulator advances by twice the increment each cycle. Lane 0 takes the accumulator and lane 1 the accumulator plus the increment, so there is one 32-bit add per register. The increment is loaded when the capture announces a new pulse and again at its bin 0 (see the interface specification). Outside a window the capture sends the pending pulse's ring index on the sideband from the launch on, so the downconverter sees the new pulse without a launch port of its own. The change takes effect in the cycle of the load, which avoids a second add in series.
 
+A six-bit counter holds the cycles since the increment last changed, saturating at 53. The filters of a bin reach back 53 cycles from its slot start, so the bin is unsettled while the counter is below 53 at its slot start. The flag travels with the sideband through both half-bands to the matched filter, whose output stage writes zero for such a bin. Counting at the mixer gives the exact number of unsettled bins for any launch time and window offset, which a rule downstream could only bound.
+
 Each lane's upper 12 phase bits address two quarter-wave tables, one for sine and one for cosine, after a bit inversion of the lower 10 bits in the mirrored quadrants. The table is sampled at half-step offsets, so no quadrant needs an extra entry and the mirror is a plain inversion. This adds half a step (2^-13 turn) to every phase, the same for every sample and every pulse. The phase is truncated to 12 bits. At the nominal increment of 0x3000_0000 every phase is a multiple of 2^28, so the truncation adds no error. At other increments it adds a phase error of at most 0.77 mrad per sample.
 
 Each table is generated as four ROMs of 256 words (3,840 bits each), and the top two address bits select one of them after the read. The synthesis flow refuses an inferred memory of more than 4,096 bits (``SYNTH_MEMORY_MAX_BITS``), and a single 1,024-word table would be 15,360 bits. The select is a four-way multiplexer in front of the same output register, so the table still takes one cycle and returns the same values.

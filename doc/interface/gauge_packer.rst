@@ -60,7 +60,7 @@ The high-pass state y is a signed 30-bit value in units of 2^-8 phase LSB (2π =
 
 ``sat30`` clips to -2^29 to 2^29 - 1. The leak is rounded to nearest with ties toward plus infinity. Note that a quiet bin therefore keeps a residue y with -2^(k-1) ≤ y < 2^(k-1), which is at most 2^(k-9) phase LSB.
 
-The record written back for bin b carries the following high-pass state. Every other record field is passed through from the demodulator unchanged, except that bins 0 to 26 of a pulse whose NCO increment differs from the previous pulse's get zero samples, for the reason given in the sample path section under Changing the NCO increment.
+The record written back for bin b carries the following high-pass state. Every other record field is passed through from the demodulator unchanged.
 
 ===========================================  ==============================
 Case                                         Written high-pass state

@@ -197,9 +197,15 @@ The bin centred on position P = p + 16b therefore leaves the downconverter 91 cy
 Changing the NCO increment
 --------------------------
 
-A pulse whose NCO_INC differs from that of the pulse before it (the last pulse whose window opened, or the reset increment 0x3000_0000 after reset) gets its increment at c_L - 1 or later, and at the latest at c_0. Its first bins can therefore hold samples mixed with the old increment. This happens when the window starts fewer than 53 cycles after the load (a window offset below about 106 samples), and for any offset when the pulse has the same ring index as the pulse before it, which can happen only for the first pulse after reset or arming. Such a pulse is itself reinitialized, because its increment changed, but its samples are the reference of the next pulse.
+A pulse gets its increment at c_L - 1 or later, and at the latest at c_0 (see NCO and mixer). Samples from the port cycle of a load onward lie on one phase ramp of the new increment. Call c_N the last port cycle, up to and including c_0, in which a load changed the increment, so that the new increment differs from the one used in the cycle before. Bin b is unsettled when its oldest filter sample precedes that change, that is, when
 
-So that these samples never reach a result, the gauge filter writes zero samples (``prev_x`` and ``prev_y``) into the records of bins 0 to 26 of every pulse whose increment differs from the previous pulse's, whatever the window offset. In the next pulse these bins have z = 0, so the demodulator reports them faded. Their output is the invalid code, their phase holds, they count in the trailer's faded field and in CNT_FADE, and every bin paired with one of them is invalid too. From the pulse after that on they are normal. Bins 27 and later never reach back before c_0 and keep their samples.
+::
+
+   c_0 + 2b - 53 < c_N
+
+The downconverter outputs zero in both parts of both channels of every unsettled bin. With d = c_0 - c_N, bins 0 to floor((52 - d) / 2) are unsettled when d ≤ 52, and none is when d ≥ 53. So a launch outside a window, whose load comes at c_L - 1, leaves no bin unsettled when its window starts 53 cycles or more after c_L - 1 (a window offset of about 106 samples or more). At most bins 0 to 26 are unsettled, when the change comes at c_0 itself, which happens only for a pulse with the same ring index as the pulse before it (the first pulse after reset or arming). A load that returns to an earlier increment is a change too. After reset the increment is 0x3000_0000 and no change has happened.
+
+A pulse with unsettled bins has a changed increment, or follows a refused launch, so it is reinitialized and its own output is invalid. Its zero samples are stored in the records, so in the next pulse these bins have z = 0 and the demodulator reports them faded. Their output is the invalid code, their phase holds, they count in the trailer's faded field and in CNT_FADE, and every bin paired with one of them is invalid too. From the pulse after that on they are normal. Every other bin keeps its samples.
 
 Reset
 -----

@@ -1,7 +1,11 @@
 // Sample-path tests
 
     localparam int unsigned IrqWinOverlapBit = 26;
-    localparam int unsigned RetuneBins = 27;
+    localparam int unsigned MaxUnsettledBins = 27;
+    localparam int unsigned FilterReach = 53;
+
+    // Image rejection of the sample path for a band-limited echo, from its specification
+    localparam real ImageRejectionDb = 80.0;
 
     // Slot cycle at which the window of launch k since the arming opens
     function longint window_slot(int unsigned k, jd_pulse_cfg cfg);
@@ -166,7 +170,14 @@
                launches, refused_seen, accepted_seen, gapless, stale_pulses, normal_pulses, count);
     endtask
 
-    // A new NCO increment applied to a pulse whose window starts close to its launch
+    // Bins of a pulse whose oldest filter sample precedes the increment change in port cycle c_change
+    function int unsigned unsettled_bins(longint c0, longint c_change);
+      longint lead = c0 - c_change;
+      if (lead >= longint'(FilterReach)) return 0;
+      return int'((longint'(FilterReach) - 1 - lead) / 2) + 1;
+    endfunction
+
+    // A new NCO increment applied to a pulse, with its window early or late after its launch
     task test_nco_retune();
       jd_pulse_cfg cfg = base_cfg();
       jd_pulse_cfg retuned;
@@ -175,7 +186,11 @@
       int unsigned pulses = 7;
       int unsigned changed = 3;
       int unsigned offset;
-      int unsigned zero_bad = 0, compared = 0, faded_head = 0;
+      int unsigned zero_bad = 0, sample_bad = 0, head_bad = 0, compared = 0, faded_head = 0, kept_head = 0;
+      int unsigned unsettled;
+      longint c_change, c0_retuned, previous_end;
+      real turn, rot_c, rot_s;
+      real keep_xr[], keep_xi[], keep_yr[], keep_yi[];
       longint unsigned model_faded = 0, model_slack = 0;
       longint t0_sec, t0_ns;
       logic [31:0] fade_count;
@@ -206,6 +221,22 @@
       collect_records(cfg, pulses, recs);
 
       // Model every pulse and compare its trace and phase steps
+      // Locate the increment change, which comes at the cycle before the launch because the window
+      // of the pulse before has closed by then
+      c0_retuned = window_slot(changed, retuned);
+      c_change = ((env.launch_pin.rises[arm_launch + changed] - longint'(env.ser_latency)) >>> 3) - 1;
+      previous_end = window_slot(changed - 1, cfg) + 2 * longint'(cfg.win_length);
+      check(previous_end <= c_change, "the retuned launch came inside the previous window");
+      unsettled = unsettled_bins(c0_retuned, c_change);
+      $display("nco_retune: window opens %0d cycles after the increment change, %0d bins unsettled",
+               c0_retuned - c_change, unsettled);
+
+      // The NCO keeps its phase at the change, so every later sample is turned from the constant-increment phase
+      turn = real'(32'((2 * (c_change - env.cycle_r) + 10) * (longint'(cfg.nco_inc) - longint'(retuned.nco_inc))))
+          / 4294967296.0;
+      rot_c = $cos(6.283185307179586 * turn);
+      rot_s = $sin(6.283185307179586 * turn);
+
       for (int k = 0; k < int'(pulses); k++) begin
         jd_expected exp;
         real xr[], xi[], yr[], yi[];
@@ -214,12 +245,35 @@
         check_pulse(k, trace_of(k), cfg_of[k], stream_bad, exp, xr, xi, yr, yi);
         model_faded += exp.win_faded;
         model_slack += exp.win_faded_slack;
+
+        // Store what the specification's rule keeps, whatever the model dropped
+        if (k == int'(changed)) begin
+          keep_xr = xr;
+          keep_xi = xi;
+          keep_yr = yr;
+          keep_yi = yi;
+          for (int b = int'(unsettled); b < int'(cfg.win_length); b++) begin
+            env.model.rec_xr[b] = xr[b];
+            env.model.rec_xi[b] = xi[b];
+            env.model.rec_yr[b] = yr[b];
+            env.model.rec_yi[b] = yi[b];
+          end
+        end
         if (k == 0) continue;
         for (int b = 0; b < int'(cfg.win_length); b++) begin
           real err;
           shortint design_step;
           if (!recs[k].seen[b] || !recs[k-1].seen[b] || recs[k].rec[b].reinit) continue;
-          if (k == int'(changed) + 1 && b < int'(RetuneBins) && recs[k].rec[b].faded) faded_head++;
+          if (k == int'(changed) + 1 && b < int'(MaxUnsettledBins)) begin
+            if (b < int'(unsettled) && recs[k].rec[b].faded) faded_head++;
+            if (b >= int'(unsettled) && !recs[k].rec[b].faded) kept_head++;
+            if ((b < int'(unsettled) && !recs[k].rec[b].faded) ||
+                (b >= int'(unsettled) && exp.step_checked[b] && recs[k].rec[b].faded)) begin
+              head_bad++;
+              check(0, $sformatf("pulse %0d bin %0d: faded %0d, %0d bins unsettled before it", k, b,
+                                 recs[k].rec[b].faded, unsettled));
+            end
+          end
           if (!exp.step_checked[b] || recs[k].rec[b].faded) continue;
           design_step = shortint'(recs[k].rec[b].phase - recs[k-1].rec[b].phase);
           err = real'(design_step) - exp.step[b];
@@ -234,20 +288,42 @@
         end
       end
 
-      // The retuned pulse stores zero samples in its first bins and real ones after them
+      // The retuned pulse stores zero samples in its unsettled bins and the turned model samples after them
       for (int b = 0; b < int'(cfg.win_length); b++) begin
         record_t r = recs[changed].rec[b];
         bit zero = r.prev_x == '0 && r.prev_y == '0;
+        real got[4], want[4];
+        real mag;
         if (!recs[changed].seen[b]) continue;
-        if (zero != (b < int'(RetuneBins))) begin
+        if (zero != (b < int'(unsettled))) begin
           zero_bad++;
           if (zero_bad <= 3)
             check(0, $sformatf("retuned pulse %0d bin %0d: stored samples %s", changed, b,
                                zero ? "zero" : "kept"));
         end
+        if (b < int'(unsettled)) continue;
+        got = '{real'(r.prev_x.i), real'(r.prev_x.q), real'(r.prev_y.i), real'(r.prev_y.q)};
+        want = '{keep_xr[b] * rot_c + keep_xi[b] * rot_s, keep_xi[b] * rot_c - keep_xr[b] * rot_s,
+                 keep_yr[b] * rot_c + keep_yi[b] * rot_s, keep_yi[b] * rot_c - keep_yr[b] * rot_s};
+        mag = $sqrt(want[0] * want[0] + want[1] * want[1] + want[2] * want[2] + want[3] * want[3]);
+        for (int i = 0; i < 4; i++) begin
+          real diff = got[i] - want[i];
+          if (diff < 0) diff = -diff;
+
+          // Allow the sample rounding and the NCO's 12-bit phase at an increment off the nominal one
+          if (diff > SampleTolerance + 2.0e-3 * mag) begin
+            sample_bad++;
+            if (sample_bad <= 3)
+              check(0, $sformatf("retuned pulse %0d bin %0d: stored sample %0d is %0.1f, model %0.2f", changed, b,
+                                 i, got[i], want[i]));
+          end
+        end
       end
-      check(faded_head == RetuneBins, $sformatf("pulse %0d: %0d of bins 0 to %0d faded", changed + 1, faded_head,
-                                                RetuneBins - 1));
+      check(zero_bad == 0 && sample_bad == 0, $sformatf("retuned pulse: %0d bins zeroed wrongly, %0d samples off",
+                                                         zero_bad, sample_bad));
+      check(faded_head == unsettled && head_bad == 0,
+            $sformatf("pulse %0d: %0d of the %0d unsettled bins faded, %0d head bins wrong", changed + 1, faded_head,
+                      unsettled, head_bad));
       check(compared >= 1000, $sformatf("only %0d steps compared", compared));
 
       // Fade counter, with the model's margin around the threshold
@@ -255,15 +331,174 @@
       check(fade_count >= model_faded && fade_count <= model_faded + model_slack,
             $sformatf("CNT_FADE %0d, model %0d with %0d bins near the threshold", fade_count, model_faded,
                       model_slack));
-      $display("nco_retune: window offset %0d, pulse %0d retuned, %0d head bins of pulse %0d faded, %0d steps compared, peak error %0.3f mrad",
-               offset, changed, faded_head, changed + 1, compared, peak * 1000.0);
+      $display("nco_retune: window offset %0d, pulse %0d retuned, %0d unsettled bins, %0d head bins of pulse %0d faded and %0d kept, %0d steps compared, peak error %0.3f mrad",
+               offset, changed, unsettled, faded_head, changed + 1, kept_head, compared, peak * 1000.0);
     endtask
 
-    // Dispatch of the sample-path tests
+    // Carrier phase shifts between pulses of a band-limited echo, with every bin past the echo onset turned by
+    // the shift to within the image bound of the sample path specification
+    task test_carrier_shift();
+      jd_pulse_cfg cfg = base_cfg();
+      pulse_records_t recs[];
+      real shift[6] = '{0.0, 1.3, -1.9, 3.0, 0.4, -0.8};
+      int unsigned pulses = 6;
+      int unsigned first_clean = 0, checked = 0, bad = 0;
+      int unsigned align0 = 0;
+      longint t0_sec, t0_ns;
+      real image_bound = 10.0 ** (-ImageRejectionDb / 20.0);
+      real worst = 0.0;
+      cfg.period_ns = 15000;
+      cfg.win_offset = 0;
+      cfg.win_length = 256;
+      cfg.gate_bins = 43;
+
+      // Gaussian pulse, no strain, no noise and no laser drift, so only the commanded shifts turn the echo. A bare
+      // gate (+bare_gate) has content beyond the band that no filter can tell from the image.
+      env.synth.smooth = !$test$plusargs("bare_gate");
+      env.front.smooth = env.synth.smooth;
+      env.synth.laser_step_rad = 0.0;
+      setup_scene(cfg, 0.0);
+      reset_block(8);
+      load_coefficients(0, cfg.gate_bins, 1400.0 * 16.0 / real'(cfg.gate_bins));
+      write_latencies();
+      write_shadow(cfg);
+      env.synth.laser_phase = shift[0];
+      enable_and_arm(20000, t0_sec, t0_ns);
+
+      // Shift the carrier phase of each next launch
+      for (int k = 1; k < int'(pulses); k++) begin
+        wait_launch(k - 1);
+        env.synth.laser_phase = shift[k];
+      end
+      wait_traces(arm_trace + pulses, 64'(pulses + 3) * 8000);
+      drain();
+      collect_records(cfg, pulses, recs);
+
+      // Find the first bin whose filters start after the echo has risen, the same for every pulse
+      for (int k = 0; k < int'(pulses); k++) begin
+        longint launch_pos = env.launch_pin.rises[arm_launch + k] - longint'(env.ser_latency);
+        longint c0 = window_slot(k, cfg);
+        longint risen = (launch_pos + longint'(env.synth.delay_bins) + 2 * longint'(cfg.gate_bins) + 7) >>> 3;
+        int unsigned align = int'(launch_pos + 4 * longint'(cfg.win_offset) - 8 * c0);
+        int unsigned first = int'((risen - c0 + longint'(FilterReach) + 1) / 2);
+        if (k == 0) begin
+          align0 = align;
+          first_clean = first;
+        end
+        check(align == align0 && first == first_clean,
+              $sformatf("pulse %0d: alignment %0d and first clean bin %0d differ from pulse 0", k, align, first));
+      end
+      $display("carrier_shift: bins %0d to %0d checked, image bound %0.1f dB", first_clean, cfg.win_length - 1,
+               -ImageRejectionDb);
+
+      // Compare each pulse with the one before, turned by the shift between them
+      for (int k = 1; k < int'(pulses); k++)
+        for (int pol = 0; pol < 2; pol++) begin
+          real turn = shift[k] - shift[k-1];
+          real rc = $cos(turn), rs = $sin(turn);
+          real sum_sq = 0.0, level, allow;
+          int unsigned count = 0;
+          for (int b = int'(first_clean); b < int'(cfg.win_length); b++) begin
+            cplx_t old = pol == 0 ? recs[k-1].rec[b].prev_x : recs[k-1].rec[b].prev_y;
+            sum_sq += real'(old.i) * real'(old.i) + real'(old.q) * real'(old.q);
+            count++;
+          end
+          level = $sqrt(sum_sq / real'(count));
+
+          // Allow the image of both pulses and the rounding of both stored samples, the older one turned
+          allow = 2.0 * (rs < 0 ? -rs : rs) * image_bound * level + (1.0 + $sqrt(2.0)) * SampleTolerance;
+          for (int b = int'(first_clean); b < int'(cfg.win_length); b++) begin
+            cplx_t old = pol == 0 ? recs[k-1].rec[b].prev_x : recs[k-1].rec[b].prev_y;
+            cplx_t now = pol == 0 ? recs[k].rec[b].prev_x : recs[k].rec[b].prev_y;
+            real want_i = real'(old.i) * rc - real'(old.q) * rs;
+            real want_q = real'(old.q) * rc + real'(old.i) * rs;
+            real diff_i = real'(now.i) - want_i, diff_q = real'(now.q) - want_q;
+            real diff = (diff_i < 0 ? -diff_i : diff_i) > (diff_q < 0 ? -diff_q : diff_q) ?
+                (diff_i < 0 ? -diff_i : diff_i) : (diff_q < 0 ? -diff_q : diff_q);
+            if (!recs[k].seen[b] || !recs[k-1].seen[b]) begin
+              bad++;
+              continue;
+            end
+            checked++;
+            if (diff / level > worst) worst = diff / level;
+            if (diff > allow) begin
+              bad++;
+              if (bad <= 5)
+                check(0, $sformatf("pulse %0d %s bin %0d: (%0d, %0d), expected (%0.1f, %0.1f) turned by %0.2f rad, allowed %0.1f",
+                                   k, pol == 0 ? "X" : "Y", b, now.i, now.q, want_i, want_q, turn, allow));
+            end
+          end
+          $display("carrier_shift: pulse %0d %s turned by %0.2f rad, bin RMS %0.1f, allowed %0.2f", k,
+                   pol == 0 ? "X" : "Y", turn, level, allow);
+        end
+      check(bad == 0, $sformatf("%0d bins not turned by the carrier shift", bad));
+      check(checked >= 1000, $sformatf("only %0d bins compared", checked));
+      $display("carrier_shift: %0d bins compared, largest deviation %0.1f dB of the bin RMS", checked,
+               20.0 * $log10(worst + 1.0e-12));
+    endtask
+
+    // Converter input at or near full scale through the sample path, with the servo loop and time base running
+    task test_full_scale();
+      jd_pulse_cfg cfg = base_cfg();
+      servo_regs_t regs;
+      real rms;
+      int unsigned gain;
+      int unsigned pulses = 5;
+      int unsigned locked_traces, first_trace, ovr_bins = 0;
+      longint t0_sec, t0_ns;
+      if (!$value$plusargs("rms=%f", rms)) rms = 8191.0;
+      if (!$value$plusargs("trim_gain=%d", gain)) gain = 16'h4000;
+      cfg.period_ns = 16000;
+
+      // Echo at the requested level, and the trim gain that saturates the trimmed samples
+      env.synth.rms_codes = rms;
+      setup_scene(cfg, 1.0);
+      reset_block(8);
+      reg_write(RegTrimXGain, 32'(gain));
+      reg_write(RegTrimYGain, 32'(gain));
+      env.front.x_gain = gain;
+      env.front.y_gain = gain;
+      load_coefficients(0, cfg.gate_bins, 1400.0 * 16.0 / real'(cfg.gate_bins));
+      write_latencies();
+      servo_setup(regs);
+      write_shadow(cfg);
+      enable_and_arm(20000, t0_sec, t0_ns);
+      first_trace = env.sink.traces.size();
+
+      // Start the loop as the top-level servo tests do, with the first reference edge after the checked pulses
+      servo = new();
+      servo.configure(regs, ref_interval_ns, jd_servo_model::tu_t'(64'h1_E000_0000));
+      servo.calibrate(longint'(cycle_ref), jd_servo_model::tu_t'(time_ref));
+      reg_write(RegServoCtrl, 32'h1);
+      servo.activate(longint'(env.apb.done_cycle));
+      env.pps_ref.interval_bins = real'(ref_interval_ns) / 0.234375;
+      env.pps_ref.first_edge = real'(8 * (env.cycle + 60000)) + 0.37;
+      env.pps_ref.enabled = 1;
+      $display("[%0d] full_scale: echo RMS %0.0f codes, trim gain 0x%04h, loop on", env.cycle, rms, gain);
+
+      // Run through the loop's acquisition step and two more intervals
+      servo_wait(60000 + 3 * longint'(real'(ref_interval_ns) / 1.875));
+      servo_predict(longint'(env.cycle));
+      servo_check(first_trace, locked_traces);
+      for (int i = int'(first_trace); i < env.sink.traces.size(); i++) ovr_bins += env.sink.traces[i].ovr;
+      $display("[%0d] full_scale: %0d traces, %0d overranged bins, %0d steps of the loop", env.cycle,
+               env.sink.traces.size() - first_trace, ovr_bins, servo.steps.size());
+      check(servo.steps.size() >= 1, "the loop made no time step while the echo was running");
+      if ($test$plusargs("expect_ovr")) check(ovr_bins > 0, "no overranged bin at full scale");
+      drain();
+
+      // Compare the pulses ahead of the first reference edge with the model
+      check_run(cfg, pulses, 0);
+    endtask
+
+    // Dispatch of the sample-path tests, +sample_test names a test that the main dispatch does not list yet
     task run_sample_test(string name);
+      void'($value$plusargs("sample_test=%s", name));
       case (name)
         "win_overlap": test_win_overlap();
         "nco_retune": test_nco_retune();
+        "carrier_shift": test_carrier_shift();
+        "full_scale": test_full_scale();
         default: check(0, {"unknown test ", name});
       endcase
     endtask
