@@ -187,4 +187,4 @@ The capture and the downconverter have no testbench of their own, and the top-le
 Limitations
 -----------
 
-When a pulse's NCO increment differs from the previous pulse's, the samples ahead of its bin 0 are mixed with the new increment only from the cycle before its launch. The filters of bin b reach back 53 cycles before the bin's slot, so if the window starts fewer than 53 cycles after the launch (a window offset below about 104 samples), the first bins of the changed pulse also hold samples from before the launch, mixed with the old increment. The changed pulse is reinitialized, so its own output is invalid, but its stored samples are the reference of the next pulse, whose first bins then show a phase step error that is not flagged. The samples concerned come from before the launch, that is from the far end of the previous pulse, so the error is small, but it is not bounded. The same holds for the first pulse after arming when its increment differs from the one in force before and its ring index is that of the last pulse.
+The downconverter rotates with the carrier only for an echo whose envelope stays within about 200 MHz of the carrier, because the converter samples a real signal. The interface specification (sample path, image rejection) gives the figures and ``dv/scripts/check_image.py`` computes them from the coefficients in ``jd_dc_pkg``. The mixer's image reaches the second half-band at a quarter of its rate, where no half-band attenuates more than 6 dB, so the first half-band and the matched filter set the image rejection.

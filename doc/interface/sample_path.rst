@@ -93,7 +93,7 @@ The first load gives the pulse its increment from its launch on, so that the sam
 
    theta(c, i) = (2·(c - R) + 10 + i) · nco_inc  mod 2^32
 
-The NCO does not restart at a launch. Every bin therefore sees the phase that a continuous 200 MHz reference coherent with ``clk_i`` would have at its sample, which is what you need when the acousto-optic modulator is driven by such a reference. If the modulator drive restarts at each launch instead, every bin of a pulse gets the same extra phase, and the gauge difference removes it. The nominal increment for the 200 MHz IF is 0x3000_0000.
+The NCO does not restart at a launch. Every bin therefore sees the phase that a continuous 200 MHz reference coherent with ``clk_i`` would have at its sample, which is what you need when the acousto-optic modulator is driven by such a reference. If the modulator drive restarts at each launch instead, every bin of a pulse gets the same extra phase, to within the image rejection given under Half-band decimators, and the gauge difference removes it. The nominal increment for the 200 MHz IF is 0x3000_0000.
 
 The oscillator uses a quarter-wave sine table of 1,024 entries with amplitude 32767, sampled at half-step offsets:
 
@@ -147,7 +147,24 @@ k     g_k       h_k
 10              -35
 ====  ========  ========
 
-At the converter rate the first filter has its passband up to 0.1 of the sample rate (106.7 MHz) and its stopband from 0.4 (426.7 MHz), where the mixer's image at -400 MHz falls. The second has its passband up to 0.19 of its input rate (101.3 MHz) and its stopband from 0.31 (165.3 MHz). The bin-rate signal is therefore band-limited well inside its Nyquist band, which the sub-bin phases of the matched filter rely on. The design document lists the computed ripple and attenuation.
+At the converter rate the first filter has its passband up to 0.1 of the sample rate (106.7 MHz) and its stopband from 0.4 (426.7 MHz). The second has its passband up to 0.19 of its input rate (101.3 MHz) and its stopband from 0.31 (165.3 MHz). The bin-rate signal is therefore band-limited well inside its Nyquist band, which the sub-bin phases of the matched filter rely on. The design document lists the computed ripple and attenuation.
+
+Image rejection
+~~~~~~~~~~~~~~~
+
+The mixer turns an echo component at f from the carrier into the wanted term at f and an image at -400 MHz - f, which carries the conjugate of the component. The image lies in the transition band of the first filter (0.375 of its rate), where the filter has -50.5 dB. Decimation moves it to 133.3 MHz, a quarter of the second filter's rate, where every half-band has a gain of exactly one half (-6.0 dB). The second decimation folds it onto the bin-rate Nyquist frequency, where only the matched filter attenuates it further.
+
+==============================================================  ==========
+Path (figures from ``python3 dv/scripts/check_image.py``)        Rejection
+==============================================================  ==========
+Mixer and half-bands, at the carrier                            56.5 dB
+Mixer and half-bands, worst within ±101.3 MHz (at -3.1 MHz)     56.2 dB
+With the matched filter of a 43-bin Gaussian pulse, worst       87.4 dB
+==============================================================  ==========
+
+A carrier phase shift φ turns the wanted term by φ and the image by -φ, so every bin moves from the exact rotation by 2·\|sin φ\| times its image part. For a Rayleigh echo of a Gaussian pulse of 43 serializer bins (10 ns at half maximum) with its own matched filter, the image part of every bin is below -80 dB of the bins' RMS magnitude, from the first bin whose filters start after the echo has risen (-84.9 dB measured over 40 echoes). The image alone then moves the phase steps of bins above the fading threshold by 0.016 mrad RMS and 0.111 mrad peak. The mixer and half-bands alone guarantee 56.2 dB for any echo within ±101.3 MHz of the carrier.
+
+An echo with content beyond about 200 MHz from the carrier breaks the rotation, whatever the filters. The converter samples a real signal, so envelope content at -400 MHz - f cannot be told from the conjugate of content at f and reaches the output as image. A pulse with hard edges has such content in every bin (a bare gate of 43 serializer bins leaves an image part of -11.6 dB of the bin RMS, from ``check_image.py --shape gate``), and so has an echo that starts abruptly, in the bins whose filters span the onset (-18.2 dB for the Gaussian echo above, whose start is cut). Note that a float64 model of this section shares the effect, because it sees the same converter samples.
 
 Matched filter
 --------------
