@@ -167,8 +167,9 @@ module jd_dc_mf
     end
 
     jd_dc_tree #(
-        .Inputs (MfTaps),
-        .InWidth(MfProductWidth)
+        .Inputs  (MfTaps),
+        .InWidth (MfProductWidth),
+        .OutWidth(MfSumWidth)
     ) u_tree (
         .clk_i(clk_i),
         .in_i (products),

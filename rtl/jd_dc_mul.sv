@@ -11,7 +11,7 @@ module jd_dc_mul #(
     output logic signed [PWidth-1:0] p_o
 );
 
-  // One row per bit of b and a correction row that completes the negated top row
+  // One row per bit of b and a correction row
   localparam int unsigned Rows = BWidth + 1;
 
   function automatic int unsigned rows_after(input int unsigned level);
@@ -41,11 +41,13 @@ module jd_dc_mul #(
   logic [PWidth-1:0] sum_q;
   logic [PWidth-1:0] carry_q;
   logic [PWidth-1:0] product_q;
-  logic [PWidth-1:0] operand;
 
-  assign operand = PWidth'(a_i);
+  // Sum of the constants that replace the sign extension of every row
+  localparam logic [PWidth-1:0] TopBit = {1'b1, {(PWidth - 1) {1'b0}}};
+  localparam logic [PWidth-1:0] Correction = TopBit + (TopBit >> BWidth) + (TopBit >> AWidth);
 
-  // Form the partial products, the row of the sign bit of b counts negative
+  // Form the partial products without sign extension. Every product bit of one sign bit and one
+  // magnitude bit counts negative, so it is inverted and the correction row restores the sum.
   always_comb begin
     for (int level = 0; level <= Levels; level++) begin
       for (int k = 0; k < Rows; k++) begin
@@ -53,10 +55,11 @@ module jd_dc_mul #(
       end
     end
     for (int k = 0; k < BWidth - 1; k++) begin
-      row[0][k] = b_i[k] ? operand << k : '0;
+      row[0][k] = PWidth'({!(a_i[AWidth-1] && b_i[k]), a_i[AWidth-2:0] & {(AWidth - 1) {b_i[k]}}}) << k;
     end
-    row[0][BWidth-1] = b_i[BWidth-1] ? ~(operand << (BWidth - 1)) : '0;
-    row[0][BWidth]   = PWidth'(b_i[BWidth-1]);
+    row[0][BWidth-1] = PWidth'({a_i[AWidth-1] && b_i[BWidth-1],
+                                ~(a_i[AWidth-2:0] & {(AWidth - 1) {b_i[BWidth-1]}})}) << (BWidth - 1);
+    row[0][BWidth] = Correction;
 
     // Reduce three rows to two at each level
     for (int level = 0; level < Levels; level++) begin

@@ -12,7 +12,8 @@ package jd_dc_pkg;
   localparam int unsigned HbShift = 17;
   localparam int unsigned HbWidth = 18;
   localparam int unsigned MfProductWidth = HbWidth + jd_pkg::CoefWidth;
-  localparam int unsigned MfSumWidth = MfProductWidth + $clog2(jd_pkg::MfTaps);
+  // The half-band bound (|u| <= 131,062) times 32 coefficients of at most 2^15 stays below 2^37
+  localparam int unsigned MfSumWidth = 38;
   localparam int unsigned MfBaseShift = 12;
   localparam int unsigned MfShiftWidth = 4;
 

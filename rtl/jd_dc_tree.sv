@@ -3,8 +3,8 @@
 module jd_dc_tree #(
     parameter  int unsigned Inputs   = 4,
     parameter  int unsigned InWidth  = 16,
-    localparam int unsigned Levels   = $clog2(Inputs),
-    localparam int unsigned OutWidth = InWidth + Levels
+    parameter  int unsigned OutWidth = InWidth + $clog2(Inputs),
+    localparam int unsigned Levels   = $clog2(Inputs)
 ) (
     input  logic                                    clk_i,
     input  logic signed [  Inputs-1:0][InWidth-1:0] in_i,
@@ -15,6 +15,7 @@ module jd_dc_tree #(
   // each four-input sum to carry-save adders and one carry-propagate add, which keeps the
   // latency of a binary tree with about a third of its carry-propagate adds.
   localparam int unsigned Radix = 4;
+  localparam int unsigned RadixBits = $clog2(Radix);
 
   function automatic int unsigned nodes_after(input int unsigned stage);
     int unsigned count;
@@ -25,16 +26,17 @@ module jd_dc_tree #(
     return count;
   endfunction
 
-  logic signed [Inputs-1:0][OutWidth-1:0] leaf;
+  // Grow each stage by the bits of its own fan-in, up to the output width
+  function automatic int unsigned width_after(input int unsigned stage);
+    int unsigned width;
+    width = InWidth + RadixBits * (stage + 1);
+    return (width < OutWidth) ? width : OutWidth;
+  endfunction
+
   logic signed [OutWidth-1:0] node[Levels][Inputs];
   logic signed [OutWidth-1:0] node_q[Levels][Inputs];
 
-  // Sign-extend the inputs
-  for (genvar j = 0; j < Inputs; j++) begin : g_leaf
-    assign leaf[j] = OutWidth'($signed(in_i[j]));
-  end
-
-  // Sum groups of inputs, then groups of nodes
+  // Sum groups of inputs, then groups of nodes, each stage at its own width
   always_comb begin
     for (int stage = 0; stage < Levels; stage++) begin
       for (int j = 0; j < Inputs; j++) begin
@@ -42,7 +44,7 @@ module jd_dc_tree #(
       end
     end
     for (int j = 0; j < Inputs; j++) begin
-      node[0][j/Radix] = node[0][j/Radix] + leaf[j];
+      node[0][j/Radix] = node[0][j/Radix] + OutWidth'($signed(in_i[j]));
     end
     for (int stage = 1; stage < Levels; stage++) begin
       for (int j = 0; j < nodes_after(stage - 1); j++) begin
@@ -51,9 +53,23 @@ module jd_dc_tree #(
     end
   end
 
-  // Register every stage
-  always_ff @(posedge clk_i) begin
-    node_q <= node;
+  // Register every stage, keeping only the bits that its growth needs
+  for (genvar stage = 0; stage < Levels; stage++) begin : g_stage
+    localparam int unsigned Width = width_after(stage);
+
+    for (genvar j = 0; j < Inputs; j++) begin : g_node
+      logic signed [Width-1:0] value_q;
+
+      always_ff @(posedge clk_i) begin
+        value_q <= node[stage][j][Width-1:0];
+      end
+
+      if (Width < OutWidth) begin : g_extend
+        assign node_q[stage][j] = OutWidth'(value_q);
+      end else begin : g_full
+        assign node_q[stage][j] = value_q;
+      end
+    end
   end
 
   assign sum_o = node_q[Levels-1][0];

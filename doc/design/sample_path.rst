@@ -50,11 +50,11 @@ c+81   Matched-filter operands of bin b when c = c_0 + 2b (inputs up to c+32 are
 c+91   Downconverter output of that bin
 =====  ==============================================================================
 
-The downconverter has 72 general multipliers: 8 in the mixer and 64 in the matched filter. The capture has four more for the gain. Each multiply in ``jd_dc_mul`` is split over two stages. The first stage forms one partial product per bit of the second operand, the row of its sign bit negated as the inverted row plus a one, and reduces them with full adders to a sum and a carry word, which are registered. The second stage adds the two words. No stage holds more than one carry-propagate add, because the operands are 34 to 40 bits wide and two such adds in series do not fit in 1.875 ns at the slow corner.
+The downconverter has 72 general multipliers: 8 in the mixer and 64 in the matched filter. The capture has four more for the gain. Each multiply in ``jd_dc_mul`` is split over two stages. The first stage forms one partial product per bit of the second operand, each only as wide as the first operand. Product bits of one sign bit and one magnitude bit count negative, so they are inverted, and a constant row of 2^(P-1) + 2^(A-1) + 2^(B-1) for A by B bits restores the sum (the modified Baugh-Wooley form), which leaves no sign extension to add. Full adders reduce the rows to a sum and a carry word, which are registered. The second stage adds the two words. No stage holds more than one carry-propagate add, because the operands are 34 to 40 bits wide and two such adds in series do not fit in 1.875 ns at the slow corner.
 
 The half-bands have no multipliers. Their coefficients are constants, so ``jd_dc_csd`` recodes each one into nonadjacent signed digits at elaboration and adds or subtracts the pair sum shifted by each digit's position. The terms are summed in groups of eight in the first stage, and the groups, the centre tap and the rounding constant in the second. Synthesis maps each group to a carry-save sum with a single carry-propagate add. The first half-band has 21 digits per part and the second 48 (against 24 and 63 ones in the binary magnitudes of the coefficients). The sums are finished after these two stages, and four registers on the 18-bit result keep each filter's latency at its specified value.
 
-``jd_dc_tree`` adds four nodes per stage in the same way, so the 32 products of the matched filter are summed in three stages with 11 carry-propagate adds instead of 31, and the root then passes through registers for the remaining two stages of the five that a binary tree would take.
+``jd_dc_tree`` adds four nodes per stage in the same way, so the 32 products of the matched filter are summed in three stages with 11 carry-propagate adds instead of 31, and the root then passes through registers for the remaining two stages of the five that a binary tree would take. Each stage keeps only the bits of its own growth, two per stage, up to the 38 bits that the specification gives for the accumulator. The matched filter's stages are therefore 36, 38 and 38 bits wide.
 
 Capture
 -------
@@ -140,7 +140,7 @@ Second half-band group      40       Up to eight signed-digit terms of the pair 
 Second half-band sum        40       Six groups, the centre term and 2^16 for rounding, exact
 Second half-band output     18       Round half up by 17 bits, \|u\| ≤ 131,062, no saturation
 Matched-filter product      34       18 x 16 signed, exact
-Matched-filter sum          39       32 terms, 38 bits used
+Matched-filter sum          38       32 terms, \|acc\| < 2^37, stages of 36, 38 and 38 bits
 Output                      15       Shift by 12 to 27, round half to even, saturate to ±16383
 ==========================  =======  =========================================================================
 
