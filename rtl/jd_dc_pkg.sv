@@ -12,9 +12,14 @@ package jd_dc_pkg;
   localparam int unsigned HbShift = 17;
   localparam int unsigned HbWidth = 18;
   localparam int unsigned MfProductWidth = HbWidth + jd_pkg::CoefWidth;
-  localparam int unsigned MfSumWidth = MfProductWidth + $clog2(jd_pkg::MfTaps);
+  // The half-band bound (|u| <= 131,062) times 32 coefficients of at most 2^15 stays below 2^37
+  localparam int unsigned MfSumWidth = 38;
   localparam int unsigned MfBaseShift = 12;
   localparam int unsigned MfShiftWidth = 4;
+
+  // Cycles from the newest sample back to the oldest that the filters of one bin use
+  localparam int unsigned FilterReach = 53;
+  localparam int unsigned SettleWidth = $clog2(FilterReach + 1);
 
   // Half-band coefficients, centre tap 2^16, each set sums to 2^17
   localparam int unsigned Hb1Pairs = 4;
@@ -60,6 +65,7 @@ package jd_dc_pkg;
   // Sideband of one cycle inside the downconverter
   typedef struct packed {
     logic first;
+    logic unsettled;
     logic ovr;
     jd_pkg::side_t side;
   } dc_tag_t;

@@ -50,11 +50,11 @@ c+81   Matched-filter operands of bin b when c = c_0 + 2b (inputs up to c+32 are
 c+91   Downconverter output of that bin
 =====  ==============================================================================
 
-The downconverter has 72 general multipliers: 8 in the mixer and 64 in the matched filter. The capture has four more for the gain. Each multiply in ``jd_dc_mul`` is split over two stages. The first stage forms one partial product per bit of the second operand, the row of its sign bit negated as the inverted row plus a one, and reduces them with full adders to a sum and a carry word, which are registered. The second stage adds the two words. No stage holds more than one carry-propagate add, because the operands are 34 to 40 bits wide and two such adds in series do not fit in 1.875 ns at the slow corner.
+The downconverter has 72 general multipliers: 8 in the mixer and 64 in the matched filter. The capture has four more for the gain. Each multiply in ``jd_dc_mul`` is split over two stages. The first stage forms one partial product per bit of the second operand, each only as wide as the first operand. Product bits of one sign bit and one magnitude bit count negative, so they are inverted, and a constant row of 2^(P-1) + 2^(A-1) + 2^(B-1) for A by B bits restores the sum (the modified Baugh-Wooley form), which leaves no sign extension to add. Full adders reduce the rows to a sum and a carry word, which are registered. The second stage adds the two words. No stage holds more than one carry-propagate add, because the operands are 34 to 40 bits wide and two such adds in series do not fit in 1.875 ns at the slow corner.
 
 The half-bands have no multipliers. Their coefficients are constants, so ``jd_dc_csd`` recodes each one into nonadjacent signed digits at elaboration and adds or subtracts the pair sum shifted by each digit's position. The terms are summed in groups of eight in the first stage, and the groups, the centre tap and the rounding constant in the second. Synthesis maps each group to a carry-save sum with a single carry-propagate add. The first half-band has 21 digits per part and the second 48 (against 24 and 63 ones in the binary magnitudes of the coefficients). The sums are finished after these two stages, and four registers on the 18-bit result keep each filter's latency at its specified value.
 
-``jd_dc_tree`` adds four nodes per stage in the same way, so the 32 products of the matched filter are summed in three stages with 11 carry-propagate adds instead of 31, and the root then passes through registers for the remaining two stages of the five that a binary tree would take.
+``jd_dc_tree`` adds four nodes per stage in the same way, so the 32 products of the matched filter are summed in three stages with 11 carry-propagate adds instead of 31, and the root then passes through registers for the remaining two stages of the five that a binary tree would take. Each stage keeps only the bits of its own growth, two per stage, up to the 38 bits that the specification gives for the accumulator. The matched filter's stages are therefore 36, 38 and 38 bits wide.
 
 Capture
 -------
@@ -82,6 +82,8 @@ NCO and mixer
 ~~~~~~~~~~~~~
 
 The accumulator advances by twice the increment each cycle. Lane 0 takes the accumulator and lane 1 the accumulator plus the increment, so there is one 32-bit add per register. The increment is loaded when the capture announces a new pulse and again at its bin 0 (see the interface specification). Outside a window the capture sends the pending pulse's ring index on the sideband from the launch on, so the downconverter sees the new pulse without a launch port of its own. The change takes effect in the cycle of the load, which avoids a second add in series.
+
+A six-bit counter holds the cycles since the increment last changed, saturating at 53. The filters of a bin reach back 53 cycles from its slot start, so the bin is unsettled while the counter is below 53 at its slot start. The flag travels with the sideband through both half-bands to the matched filter, whose output stage writes zero for such a bin. Counting at the mixer gives the exact number of unsettled bins for any launch time and window offset, which a rule downstream could only bound.
 
 Each lane's upper 12 phase bits address two quarter-wave tables, one for sine and one for cosine, after a bit inversion of the lower 10 bits in the mirrored quadrants. The table is sampled at half-step offsets, so no quadrant needs an extra entry and the mirror is a plain inversion. This adds half a step (2^-13 turn) to every phase, the same for every sample and every pulse. The phase is truncated to 12 bits. At the nominal increment of 0x3000_0000 every phase is a multiple of 2^28, so the truncation adds no error. At other increments it adds a phase error of at most 0.77 mrad per sample.
 
@@ -138,7 +140,7 @@ Second half-band group      40       Up to eight signed-digit terms of the pair 
 Second half-band sum        40       Six groups, the centre term and 2^16 for rounding, exact
 Second half-band output     18       Round half up by 17 bits, \|u\| ≤ 131,062, no saturation
 Matched-filter product      34       18 x 16 signed, exact
-Matched-filter sum          39       32 terms, 38 bits used
+Matched-filter sum          38       32 terms, \|acc\| < 2^37, stages of 36, 38 and 38 bits
 Output                      15       Shift by 12 to 27, round half to even, saturate to ±16383
 ==========================  =======  =========================================================================
 
@@ -185,4 +187,4 @@ The capture and the downconverter have no testbench of their own, and the top-le
 Limitations
 -----------
 
-When a pulse's NCO increment differs from the previous pulse's, the samples ahead of its bin 0 are mixed with the new increment only from the cycle before its launch. The filters of bin b reach back 53 cycles before the bin's slot, so if the window starts fewer than 53 cycles after the launch (a window offset below about 104 samples), the first bins of the changed pulse also hold samples from before the launch, mixed with the old increment. The changed pulse is reinitialized, so its own output is invalid, but its stored samples are the reference of the next pulse, whose first bins then show a phase step error that is not flagged. The samples concerned come from before the launch, that is from the far end of the previous pulse, so the error is small, but it is not bounded. The same holds for the first pulse after arming when its increment differs from the one in force before and its ring index is that of the last pulse.
+The downconverter rotates with the carrier only for an echo whose envelope stays within about 200 MHz of the carrier, because the converter samples a real signal. The interface specification (sample path, image rejection) gives the figures and ``dv/scripts/check_image.py`` computes them from the coefficients in ``jd_dc_pkg``. The mixer's image reaches the second half-band at a quarter of its rate, where no half-band attenuates more than 6 dB, so the first half-band and the matched filter set the image rejection.

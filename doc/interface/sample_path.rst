@@ -93,7 +93,7 @@ The first load gives the pulse its increment from its launch on, so that the sam
 
    theta(c, i) = (2·(c - R) + 10 + i) · nco_inc  mod 2^32
 
-The NCO does not restart at a launch. Every bin therefore sees the phase that a continuous 200 MHz reference coherent with ``clk_i`` would have at its sample, which is what you need when the acousto-optic modulator is driven by such a reference. If the modulator drive restarts at each launch instead, every bin of a pulse gets the same extra phase, and the gauge difference removes it. The nominal increment for the 200 MHz IF is 0x3000_0000.
+The NCO does not restart at a launch. Every bin therefore sees the phase that a continuous 200 MHz reference coherent with ``clk_i`` would have at its sample, which is what you need when the acousto-optic modulator is driven by such a reference. If the modulator drive restarts at each launch instead, every bin of a pulse gets the same extra phase, to within the image rejection given under Half-band decimators, and the gauge difference removes it. The nominal increment for the 200 MHz IF is 0x3000_0000.
 
 The oscillator uses a quarter-wave sine table of 1,024 entries with amplitude 32767, sampled at half-step offsets:
 
@@ -147,7 +147,24 @@ k     g_k       h_k
 10              -35
 ====  ========  ========
 
-At the converter rate the first filter has its passband up to 0.1 of the sample rate (106.7 MHz) and its stopband from 0.4 (426.7 MHz), where the mixer's image at -400 MHz falls. The second has its passband up to 0.19 of its input rate (101.3 MHz) and its stopband from 0.31 (165.3 MHz). The bin-rate signal is therefore band-limited well inside its Nyquist band, which the sub-bin phases of the matched filter rely on. The design document lists the computed ripple and attenuation.
+At the converter rate the first filter has its passband up to 0.1 of the sample rate (106.7 MHz) and its stopband from 0.4 (426.7 MHz). The second has its passband up to 0.19 of its input rate (101.3 MHz) and its stopband from 0.31 (165.3 MHz). The bin-rate signal is therefore band-limited well inside its Nyquist band, which the sub-bin phases of the matched filter rely on. The design document lists the computed ripple and attenuation.
+
+Image rejection
+~~~~~~~~~~~~~~~
+
+The mixer turns an echo component at f from the carrier into the wanted term at f and an image at -400 MHz - f, which carries the conjugate of the component. The image lies in the transition band of the first filter (0.375 of its rate), where the filter has -50.5 dB. Decimation moves it to 133.3 MHz, a quarter of the second filter's rate, where every half-band has a gain of exactly one half (-6.0 dB). The second decimation folds it onto the bin-rate Nyquist frequency, where only the matched filter attenuates it further.
+
+==============================================================  ==========
+Path (figures from ``python3 dv/scripts/check_image.py``)        Rejection
+==============================================================  ==========
+Mixer and half-bands, at the carrier                            56.5 dB
+Mixer and half-bands, worst within ±101.3 MHz (at -3.1 MHz)     56.2 dB
+With the matched filter of a 43-bin Gaussian pulse, worst       87.4 dB
+==============================================================  ==========
+
+A carrier phase shift φ turns the wanted term by φ and the image by -φ, so every bin moves from the exact rotation by 2·\|sin φ\| times its image part. For a Rayleigh echo of a Gaussian pulse of 43 serializer bins (10 ns at half maximum) with its own matched filter, the image part of every bin is below -80 dB of the bins' RMS magnitude, from the first bin whose filters start after the echo has risen (-84.9 dB measured over 40 echoes). The image alone then moves the phase steps of bins above the fading threshold by 0.016 mrad RMS and 0.111 mrad peak. The mixer and half-bands alone guarantee 56.2 dB for any echo within ±101.3 MHz of the carrier.
+
+An echo with content beyond about 200 MHz from the carrier breaks the rotation, whatever the filters. The converter samples a real signal, so envelope content at -400 MHz - f cannot be told from the conjugate of content at f and reaches the output as image. A pulse with hard edges has such content in every bin (a bare gate of 43 serializer bins leaves an image part of -11.6 dB of the bin RMS, from ``check_image.py --shape gate``), and so has an echo that starts abruptly, in the bins whose filters span the onset (-18.2 dB for the Gaussian echo above, whose start is cut). Note that a float64 model of this section shares the effect, because it sees the same converter samples.
 
 Matched filter
 --------------
@@ -197,9 +214,15 @@ The bin centred on position P = p + 16b therefore leaves the downconverter 91 cy
 Changing the NCO increment
 --------------------------
 
-A pulse whose NCO_INC differs from that of the pulse before it (the last pulse whose window opened, or the reset increment 0x3000_0000 after reset) gets its increment at c_L - 1 or later, and at the latest at c_0. Its first bins can therefore hold samples mixed with the old increment. This happens when the window starts fewer than 53 cycles after the load (a window offset below about 106 samples), and for any offset when the pulse has the same ring index as the pulse before it, which can happen only for the first pulse after reset or arming. Such a pulse is itself reinitialized, because its increment changed, but its samples are the reference of the next pulse.
+A pulse gets its increment at c_L - 1 or later, and at the latest at c_0 (see NCO and mixer). Samples from the port cycle of a load onward lie on one phase ramp of the new increment. Call c_N the last port cycle, up to and including c_0, in which a load changed the increment, so that the new increment differs from the one used in the cycle before. Bin b is unsettled when its oldest filter sample precedes that change, that is, when
 
-So that these samples never reach a result, the gauge filter writes zero samples (``prev_x`` and ``prev_y``) into the records of bins 0 to 26 of every pulse whose increment differs from the previous pulse's, whatever the window offset. In the next pulse these bins have z = 0, so the demodulator reports them faded. Their output is the invalid code, their phase holds, they count in the trailer's faded field and in CNT_FADE, and every bin paired with one of them is invalid too. From the pulse after that on they are normal. Bins 27 and later never reach back before c_0 and keep their samples.
+::
+
+   c_0 + 2b - 53 < c_N
+
+The downconverter outputs zero in both parts of both channels of every unsettled bin. With d = c_0 - c_N, bins 0 to floor((52 - d) / 2) are unsettled when d ≤ 52, and none is when d ≥ 53. So a launch outside a window, whose load comes at c_L - 1, leaves no bin unsettled when its window starts 53 cycles or more after c_L - 1 (a window offset of about 106 samples or more). At most bins 0 to 26 are unsettled, when the change comes at c_0 itself, which happens only for a pulse with the same ring index as the pulse before it (the first pulse after reset or arming). A load that returns to an earlier increment is a change too. After reset the increment is 0x3000_0000 and no change has happened.
+
+A pulse with unsettled bins has a changed increment, or follows a refused launch, so it is reinitialized and its own output is invalid. Its zero samples are stored in the records, so in the next pulse these bins have z = 0 and the demodulator reports them faded. Their output is the invalid code, their phase holds, they count in the trailer's faded field and in CNT_FADE, and every bin paired with one of them is invalid too. From the pulse after that on they are normal. Every other bin keeps its samples.
 
 Reset
 -----
