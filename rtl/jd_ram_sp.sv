@@ -9,8 +9,8 @@ module jd_ram_sp #(
     input  logic                 ce_i,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
-    input  logic [Bits-1:0]      wdata_i,
-    output logic [Bits-1:0]      rdata_o
+    input  logic [     Bits-1:0] wdata_i,
+    output logic [     Bits-1:0] rdata_o
 );
 
   // Map the shape onto a PDK macro
@@ -32,8 +32,23 @@ module jd_ram_sp #(
         .wd_in(wdata_i),
         .rd_out(rdata_o)
     );
-  end else begin : g_unsupported
-    $error("jd_ram_sp: no macro of %0d x %0d", Words, Bits);
+  end else begin : g_flops
+    // Keep other shapes in flops with the macros' read timing. These are the small sizes of the
+    // formal harnesses, and the flow refuses a flop array over 4,096 bits.
+    logic [Bits-1:0] mem_q[Words];
+    logic [Bits-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (ce_i) begin
+        if (we_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_q <= mem_q[addr_i];
+        end
+      end
+    end
+
+    assign rdata_o = rdata_q;
   end
 
 endmodule

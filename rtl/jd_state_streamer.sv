@@ -1,6 +1,11 @@
 // State streamer
 
-module jd_state_streamer (
+module jd_state_streamer #(
+    parameter int unsigned Slots = 32,
+    parameter int unsigned WriteBursts = 16,
+    parameter int unsigned MaxWrites = 32,
+    parameter int unsigned MapRamWords = 256
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   enable_i,
@@ -16,7 +21,6 @@ module jd_state_streamer (
 
   import jd_pkg::*;
 
-  localparam int unsigned Slots = 32;
   localparam int unsigned SlotWidth = $clog2(Slots);
 
   logic res_valid;
@@ -78,7 +82,10 @@ module jd_state_streamer (
   );
 
   // Write side
-  jd_stream_write u_write (
+  jd_stream_write #(
+      .BufBursts     (WriteBursts),
+      .MaxOutstanding(MaxWrites)
+  ) u_write (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (enable_i),
@@ -112,7 +119,8 @@ module jd_state_streamer (
   // Failed-write map
   jd_stream_fail_map #(
       .Bursts   (1 << BurstIndexWidth),
-      .SlotWidth(SlotWidth)
+      .SlotWidth(SlotWidth),
+      .RamWords (MapRamWords)
   ) u_fail_map (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -143,8 +151,9 @@ module jd_state_streamer (
 
   assign idle_o = idle_q;
 
-  // Assertions
+  // Assertions, left out of the formal harnesses, whose front end takes no loop over a memory
 `ifndef SYNTHESIS
+`ifndef FORMAL
   // Pulse n's attempt for the burst has been made and is no longer in the write queue
   logic ar_issue;
   logic [SeqWidth-1:0] ar_prev_seq;
@@ -173,6 +182,7 @@ module jd_state_streamer (
   a_read_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!ar_issue || (attempt_made && !attempt_open)))
   else $error("%m: a_read_after_write");
+`endif
 `endif
 
 endmodule

@@ -3,6 +3,7 @@
 module jd_stream_fail_map #(
     parameter int unsigned Bursts = 4096,
     parameter int unsigned SlotWidth = 5,
+    parameter int unsigned RamWords = 256,
     localparam int unsigned IndexWidth = $clog2(Bursts)
 ) (
     input  logic                  clk_i,
@@ -27,7 +28,6 @@ module jd_stream_fail_map #(
   localparam int unsigned PositionWidth = $clog2(WordBits);
   localparam int unsigned Words = Bursts / WordBits;
   localparam int unsigned WordWidth = IndexWidth - PositionWidth;
-  localparam int unsigned RamWords = 256;
   localparam int unsigned RamAddrWidth = $clog2(RamWords);
   localparam int unsigned Depth = 4;
   localparam int unsigned PtrWidth = $clog2(Depth) + 1;
@@ -239,13 +239,20 @@ module jd_stream_fail_map #(
 
   logic room_q;
   logic [2:0] aux_wait_q;
+  logic [1:0] aux_drop_gap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       room_q <= 1'b0;
       aux_wait_q <= '0;
+      aux_drop_gap_q <= 2'd3;
     end else begin
       room_q <= room_o;
+      if (drop_i) begin
+        aux_drop_gap_q <= '0;
+      end else if (aux_drop_gap_q != 2'd3) begin
+        aux_drop_gap_q <= aux_drop_gap_q + 2'd1;
+      end
       if (pop || (count == '0)) begin
         aux_wait_q <= '0;
       end else begin
@@ -258,6 +265,12 @@ module jd_stream_fail_map #(
   `JD_FM_ASSERT(a_map_queue_bound, count <= ptr_t'(Depth))
   `JD_FM_ASSERT(a_resolve_room, !(fail_i || clear_i) || room_q)
   `JD_FM_ASSERT(a_resolve_one, !(fail_i && clear_i))
+
+  // Drops at least four cycles apart, which the write side keeps with a wide margin
+  `JD_FM_ASSERT(a_drop_spacing, !drop_i || (aux_drop_gap_q == 2'd3))
+
+  // The sequencer works only on a queued update
+  `JD_FM_ASSERT(a_seq_entry, (seq_q == SeqIdle) || (count != '0))
 
   // The head is applied at most three cycles after it arrives or after the last one
   `JD_FM_ASSERT(a_map_progress, aux_wait_q <= 3'd3)

@@ -433,7 +433,7 @@ module jd_stream_read
     assign ram_write = rbeat_valid_q && (rbeat_q.ram == (g == 1));
 
     jd_ram_sp #(
-        .Words(256),
+        .Words(Slots * BeatsPerBurst / 2),
         .Bits (AxiDataWidth)
     ) u_ram (
         .clk_i  (clk_i),
@@ -579,6 +579,27 @@ module jd_stream_read
       a_read_order,
       !(issue && aux_issued_q && (rd_seq_q == aux_issue_seq_q)) || (rd_burst_q > aux_issue_burst_q))
 
+  // A read is issued only for bursts after every bin already asked for in its pulse
+  logic aux_asked_q;
+  logic [SeqWidth-1:0] aux_asked_seq_q;
+  burst_t aux_asked_burst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aux_asked_q <= 1'b0;
+      aux_asked_seq_q <= '0;
+      aux_asked_burst_q <= '0;
+    end else if (req_q.valid && !req_reinit) begin
+      aux_asked_q <= 1'b1;
+      aux_asked_seq_q <= req_seq;
+      aux_asked_burst_q <= req_burst;
+    end
+  end
+
+  `JD_SR_ASSERT(
+      a_read_ahead,
+      !(issue && aux_asked_q && (aux_asked_seq_q == rd_seq_q)) || (rd_burst_q > count_t'(aux_asked_burst_q)))
+
   // Outstanding reads and slot pointers in range
   `JD_SR_ASSERT(a_read_bound, slots_used <= ptr_t'(Slots))
   `JD_SR_ASSERT(a_use_behind_alloc, use_dist <= ptr_t'(Slots))
@@ -602,9 +623,15 @@ module jd_stream_read
   `JD_SR_ASSERT(a_ram_port, !(rbeat_valid_q && ro3_q.read && (rbeat_q.ram == ro3_q.ram)))
 
   // Consumption in order within the pulse
+  logic [TagWidth-1:0] aux_use_seq;
+  burst_t aux_use_burst;
+
+  assign aux_use_seq   = slot_seq_q[use_slot];
+  assign aux_use_burst = slot_burst_q[use_slot];
+
   `JD_SR_ASSERT(
       a_use_order,
-      !(req_q.valid && !req_reinit && has_entry && (slot_seq_q[use_slot] == req_seq[TagWidth-1:0])) || (slot_burst_q[use_slot] >= req_burst))
+      !(req_q.valid && !req_reinit && has_entry && (aux_use_seq == req_seq[TagWidth-1:0])) || (aux_use_burst >= req_burst))
 
   // Requests follow the bin stream rules
   `JD_SR_ASSERT(a_req_eop, !(req_q.valid && req_q.eop) || req_burst_end)
@@ -650,10 +677,12 @@ module jd_stream_read
   `JD_SR_ASSERT(a_map_in_time, !ro3_q.read || !aux_wait3_q)
   `JD_SR_ASSERT(a_map_one_lookup, !issue || !aux_map_wait_q[alloc_slot])
 
-  // Nothing accepted or requested in reset
+  // Nothing accepted or requested in reset, which the formal front end cannot take as a sequence
+`ifndef FORMAL
   a_reset_quiet :
   assert property (@(posedge clk_i) (!rst_ni ##1 !rst_ni) |-> !ar_valid_q && !r_ready_q)
   else $error("%m: a_reset_quiet");
+`endif
 
   `undef JD_SR_ASSERT
 `endif

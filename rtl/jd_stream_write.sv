@@ -2,7 +2,10 @@
 
 module jd_stream_write
   import jd_pkg::*;
-(
+#(
+    parameter int unsigned BufBursts = 16,
+    parameter int unsigned MaxOutstanding = 32
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          enable_i,
@@ -33,12 +36,10 @@ module jd_stream_write
     output logic                          idle_o
 );
 
-  localparam int unsigned Entries = 64;
-  localparam int unsigned EntryWidth = $clog2(Entries);
+  localparam int unsigned EntryWidth = $clog2(BufBursts + MaxOutstanding);
+  localparam int unsigned Entries = 1 << EntryWidth;
   localparam int unsigned PtrWidth = EntryWidth + 1;
-  localparam int unsigned BufBursts = 16;
   localparam int unsigned BufWidth = $clog2(BufBursts);
-  localparam int unsigned MaxOutstanding = 32;
   localparam int unsigned BeatsPerBurst = 16;
   localparam int unsigned BeatWidth = $clog2(BeatsPerBurst);
   localparam int unsigned BaseWidth = AxiAddrWidth - 12;
@@ -122,16 +123,30 @@ module jd_stream_write
   logic reserve;
   logic keep;
   logic [BufWidth-1:0] keep_slot;
+  logic [4:0] since_first_q;
 
   assign wr_entry = ring_i[wr_q.ring_idx];
   assign wr_seq = wr_q.sop ? wr_entry.seq : wr_seq_q;
   assign wr_base = wr_q.sop ? wr_entry.cfg.state_base : wr_base_q;
   assign wr_burst = wr_q.bin[BinWidth-1:5];
-  assign first = wr_q.valid && (wr_q.bin[4:0] == 5'd0);
+  assign first = wr_q.valid && (wr_q.bin[4:0] == 5'd0) && (since_first_q == 5'd31);
   assign room = (col_ptr_q - wd_ptr_q) < ptr_t'(BufBursts);
   assign reserve = first && enable_i && room;
   assign keep = first ? reserve : (wr_q.valid && collecting_q);
   assign keep_slot = first ? col_ptr_q[BufWidth-1:0] : coll_slot_q;
+
+  // Count records since the last first record
+  // A burst starts only 32 records after the last one, whatever the bins say, so drops reach
+  // the failed-write map at least 32 cycles apart and its update queue cannot overflow.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_first_q <= 5'd31;
+    end else if (first) begin
+      since_first_q <= '0;
+    end else if (wr_q.valid && (since_first_q != 5'd31)) begin
+      since_first_q <= since_first_q + 5'd1;
+    end
+  end
 
   // Reserve or drop at the first record of a burst
   logic [EntryWidth-1:0] col_entry;
@@ -266,7 +281,7 @@ module jd_stream_write
   ))'(PendingMax));
 
   jd_ram_sp #(
-      .Words(256),
+      .Words(BufBursts * BeatsPerBurst),
       .Bits (AxiDataWidth)
   ) u_buffer (
       .clk_i  (clk_i),
@@ -485,9 +500,15 @@ module jd_stream_write
   end
 
   // Writes of one pulse in ascending burst order, none twice
+  logic [SeqWidth-1:0] aux_aw_entry_seq;
+  burst_t aux_aw_entry_burst;
+
+  assign aux_aw_entry_seq   = q_seq_q[aw_entry];
+  assign aux_aw_entry_burst = q_burst_q[aw_entry];
+
   `JD_SW_ASSERT(
       a_write_order,
-      !(issue_aw && aux_awed_q && (q_seq_q[aw_entry] == aux_aw_seq_q)) || (q_burst_q[aw_entry] > aux_aw_burst_q))
+      !(issue_aw && aux_awed_q && (aux_aw_entry_seq == aux_aw_seq_q)) || (aux_aw_entry_burst > aux_aw_burst_q))
 
   // Bounds on buffer, outstanding writes and queue
   `JD_SW_ASSERT(a_buffer_bound, (col_ptr_q - wd_ptr_q) <= ptr_t'(BufBursts))
@@ -506,6 +527,42 @@ module jd_stream_write
                 !(aux_aw_valid_q && !aux_aw_ready_q) || (aw_valid_q && (aw_q == aux_aw_q)))
   `JD_SW_ASSERT(a_w_stable, !(aux_w_valid_q && !aux_w_ready_q) || (w_valid_q && (w_q == aux_w_q)))
 
+  // AW only for a burst whose last record has arrived
+  logic aux_rec_q;
+  logic [SeqWidth-1:0] aux_rec_seq_q;
+  bin_t aux_rec_bin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aux_rec_q <= 1'b0;
+      aux_rec_seq_q <= '0;
+      aux_rec_bin_q <= '0;
+    end else if (wr_q.valid) begin
+      aux_rec_q <= 1'b1;
+      aux_rec_seq_q <= wr_seq;
+      aux_rec_bin_q <= wr_q.bin;
+    end
+  end
+
+  `JD_SW_ASSERT(
+      a_write_complete,
+      !(issue_aw && aux_rec_q && (aux_rec_seq_q == aux_aw_entry_seq)) || ({aux_aw_entry_burst, 5'd31} <= aux_rec_bin_q))
+
+  // Drops at least 32 cycles apart
+  logic [4:0] aux_drop_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aux_drop_gap_q <= 5'd31;
+    end else if (drop_q) begin
+      aux_drop_gap_q <= '0;
+    end else if (aux_drop_gap_q != 5'd31) begin
+      aux_drop_gap_q <= aux_drop_gap_q + 5'd1;
+    end
+  end
+
+  `JD_SW_ASSERT(a_drop_spacing, !drop_q || (aux_drop_gap_q == 5'd31))
+
   // One dropped strobe per drop or discard
   `JD_SW_ASSERT(a_drop_strobe, !(drop_q && discard))
 
@@ -520,10 +577,12 @@ module jd_stream_write
   `JD_SW_ASSERT(a_fifo_bound, (fifo_wr_q - fifo_rd_q) <= (FifoWidth + 1)'(FifoDepth))
   `JD_SW_ASSERT(a_record_pairs, !(keep && wr_q.bin[0]) || !bwr_valid_q)
 
-  // Nothing accepted or requested in reset
+  // Nothing accepted or requested in reset, which the formal front end cannot take as a sequence
+`ifndef FORMAL
   a_reset_quiet :
   assert property (@(posedge clk_i) (!rst_ni ##1 !rst_ni) |-> !aw_valid_q && !w_valid_q && !b_ready_q)
   else $error("%m: a_reset_quiet");
+`endif
 
   `undef JD_SW_ASSERT
 `endif
