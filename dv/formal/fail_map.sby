@@ -1,6 +1,7 @@
 [tasks]
 map_unit
 map_unit_prove
+map_queue
 reach_set
 reach_full
 
@@ -8,6 +9,8 @@ reach_full
 map_unit: mode bmc
 map_unit: depth 20
 map_unit_prove: mode prove
+map_queue: mode prove
+map_queue: depth 8
 reach_set: mode bmc
 reach_set: depth 20
 reach_set: expect fail
@@ -19,18 +22,19 @@ multiclock off
 [engines]
 map_unit: abc bmc3
 map_unit_prove: abc pdr
+map_queue: smtbmc yices
 reach_set: abc bmc3
 reach_full: abc bmc3
 
 [script]
-map_unit: read_slang --top jd_fail_map_formal fakeram_256x64.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
-map_unit_prove: read_slang --top jd_fail_map_formal fakeram_256x64.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
-reach_set: read_slang -D REACH_SET --top jd_fail_map_formal fakeram_256x64.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
-reach_full: read_slang -D REACH_FULL --top jd_fail_map_formal fakeram_256x64.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
+map_unit: read_slang -D FORMAL -U SYNTHESIS --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
+map_unit_prove: read_slang -D FORMAL -U SYNTHESIS --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
+map_queue: read_slang -D FORMAL -U SYNTHESIS -D QUEUE_ONLY --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
+reach_set: read_slang -D FORMAL -U SYNTHESIS -D REACH_SET --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
+reach_full: read_slang -D FORMAL -U SYNTHESIS -D REACH_FULL --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
 prep -top jd_fail_map_formal
 
 [files]
-fakeram_256x64.sv
 ../../rtl/jd_ram_sp.sv
 ../../rtl/jd_stream_fail_map.sv
 jd_fail_map_formal.sv

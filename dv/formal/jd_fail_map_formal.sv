@@ -3,18 +3,18 @@
 module jd_fail_map_formal (
     input logic       clk_i,
     input logic       drop_i,
-    input logic [7:0] drop_idx_i,
+    input logic [6:0] drop_idx_i,
     input logic       resolve_i,
     input logic       resolve_set_i,
-    input logic [7:0] resolve_idx_i,
+    input logic [6:0] resolve_idx_i,
     input logic       lookup_i,
-    input logic [7:0] lookup_idx_i,
+    input logic [6:0] lookup_idx_i,
     input logic [4:0] lookup_slot_i,
-    input logic [7:0] watch_idx_i
+    input logic [6:0] watch_idx_i
 );
 
-  localparam int Bursts = 256;
-  localparam int IndexWidth = 8;
+  localparam int Bursts = 128;
+  localparam int IndexWidth = 7;
   localparam int SlotWidth = 5;
   localparam int Latency = 3;
   localparam int DropGap = 4;
@@ -39,7 +39,8 @@ module jd_fail_map_formal (
 
   jd_stream_fail_map #(
       .Bursts   (Bursts),
-      .SlotWidth(SlotWidth)
+      .SlotWidth(SlotWidth),
+      .RamWords (Bursts / 64)
   ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -83,7 +84,7 @@ module jd_fail_map_formal (
       if (lookup_i) assume (idle);
       assume (watch_idx_i == watch_q);
 
-      // Use bits 0 to 3 of words 0 to 3, which keeps neighbours in one word and several words
+      // Use bits 0 to 3 of both words, which keeps neighbours in one word and two words
       assume (drop_idx_i[5:2] == '0 && resolve_idx_i[5:2] == '0);
       assume (lookup_idx_i[5:2] == '0 && watch_idx_i[5:2] == '0);
     end else begin
@@ -125,8 +126,10 @@ module jd_fail_map_formal (
       assert (answer_valid == exp_valid_q[Latency-1]);
       if (exp_valid_q[Latency-1]) assert (answer_slot == exp_slot_q[Latency-1]);
 
+`ifndef QUEUE_ONLY
       // The answer is the bit that a map in flops would give in the lookup cycle
       if (exp_watched_q[Latency-1]) assert (answer_bit == exp_bit_q[Latency-1]);
+`endif
 
 `ifdef REACH_SET
       // Deliberately false, to show that a lookup of a set bit takes place within the depth

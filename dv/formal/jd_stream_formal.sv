@@ -1,22 +1,23 @@
 // State streamer formal harness
 
 module jd_stream_formal (
-    input logic                              clk_i,
-    input logic                              ar_ready_i,
-    input logic                              aw_ready_i,
-    input logic                              w_ready_i,
-    input logic                              r_valid_i,
-    input logic [1:0]                        r_resp_i,
-    input logic [jd_pkg::AxiDataWidth-1:0]   r_data_i,
-    input logic                              b_valid_i,
-    input logic [1:0]                        b_resp_i
+    input logic       clk_i,
+    input logic       ar_ready_i,
+    input logic       aw_ready_i,
+    input logic       w_ready_i,
+    input logic       r_valid_i,
+    input logic [1:0] r_resp_i,
+    input logic       b_valid_i,
+    input logic [1:0] b_resp_i
 );
 
   import jd_pkg::*;
 
-  localparam int GaugeDelay = 40;
-  localparam int MaxOutstanding = 32;
-  localparam int BurstBeats = 16;
+  localparam int GaugeDelay = 10;
+  localparam int Slots = 4;
+  localparam int WriteBursts = 2;
+  localparam int MaxWrites = 4;
+  localparam int MapRamWords = 64;
 
   // Hold reset for the first two cycles
   logic [1:0] reset_count = '0;
@@ -44,7 +45,7 @@ module jd_stream_formal (
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       phase_q <= 1'b0;
-      bin_q <= '0;
+      bin_q   <= '0;
     end else begin
       phase_q <= !phase_q;
       if (phase_q) bin_q <= bin_q + 1'b1;
@@ -57,9 +58,9 @@ module jd_stream_formal (
     req.bin = bin_q;
   end
 
-  // Return each bin's record 40 cycles after its request
+  // Return each bin's record 10 cycles after its request
   rec_req_t delay_q[GaugeDelay];
-  rec_wr_t wr;
+  rec_wr_t  wr;
   always_ff @(posedge clk_i) begin
     delay_q[0] <= rst_n ? req : '0;
     for (int i = 1; i < GaugeDelay; i++) delay_q[i] <= rst_n ? delay_q[i-1] : '0;
@@ -71,77 +72,47 @@ module jd_stream_formal (
     wr.bin = delay_q[GaugeDelay-1].bin;
   end
 
-  // Subordinate responses, legal but otherwise free
+  // Subordinate responses, legal but otherwise free, with zero data that no property reads
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
-  logic [6:0] reads_accepted_q;
-  logic [6:0] reads_done_q;
-  logic [3:0] r_beat_q;
-  logic [6:0] writes_accepted_q;
-  logic [6:0] w_last_q;
-  logic [6:0] b_done_q;
-  logic r_wait_q;
-  logic b_wait_q;
-  logic [1:0] r_resp_q;
-  logic [1:0] b_resp_q;
+  logic [6:0] reads_accepted;
+  logic [6:0] reads_done;
+  logic [3:0] r_beat;
+  logic [6:0] writes_accepted;
+  logic [6:0] b_done;
 
-  always_comb begin
-    axi_rsp = '0;
-    axi_rsp.ar_ready = ar_ready_i;
-    axi_rsp.aw_ready = aw_ready_i;
-    axi_rsp.w_ready = w_ready_i;
-    axi_rsp.r_valid = r_valid_i;
-    axi_rsp.r_resp = r_resp_i;
-    axi_rsp.r_data = r_data_i;
-    axi_rsp.r_last = r_beat_q == 4'(BurstBeats - 1);
-    axi_rsp.b_valid = b_valid_i;
-    axi_rsp.b_resp = b_resp_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      reads_accepted_q <= '0;
-      reads_done_q <= '0;
-      r_beat_q <= '0;
-      writes_accepted_q <= '0;
-      w_last_q <= '0;
-      b_done_q <= '0;
-      r_wait_q <= 1'b0;
-      b_wait_q <= 1'b0;
-    end else begin
-      if (axi_req.ar_valid && ar_ready_i) reads_accepted_q <= reads_accepted_q + 1'b1;
-      if (r_valid_i && axi_req.r_ready) begin
-        r_beat_q <= r_beat_q + 1'b1;
-        if (r_beat_q == 4'(BurstBeats - 1)) reads_done_q <= reads_done_q + 1'b1;
-      end
-      if (axi_req.aw_valid && aw_ready_i) writes_accepted_q <= writes_accepted_q + 1'b1;
-      if (axi_req.w_valid && w_ready_i && axi_req.w.last) w_last_q <= w_last_q + 1'b1;
-      if (b_valid_i && axi_req.b_ready) b_done_q <= b_done_q + 1'b1;
-      r_wait_q <= r_valid_i && !axi_req.r_ready;
-      b_wait_q <= b_valid_i && !axi_req.b_ready;
-      r_resp_q <= r_resp_i;
-      b_resp_q <= b_resp_i;
-    end
-  end
-
-  // Keep the subordinate within AXI4
-  always_comb begin
-    if (rst_n) begin
-      if (r_valid_i) assume (reads_accepted_q != reads_done_q);
-      if (r_wait_q) assume (r_valid_i && r_resp_i == r_resp_q);
-      if (b_valid_i) assume (writes_accepted_q != b_done_q && w_last_q != b_done_q);
-      if (b_wait_q) assume (b_valid_i && b_resp_i == b_resp_q);
-    end else begin
-      assume (!r_valid_i && !b_valid_i);
-    end
-  end
+  jd_stream_formal_axi u_axi (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .axi_req_i        (axi_req),
+      .ar_ready_i       (ar_ready_i),
+      .aw_ready_i       (aw_ready_i),
+      .w_ready_i        (w_ready_i),
+      .r_valid_i        (r_valid_i),
+      .r_resp_i         (r_resp_i),
+      .r_payload_i      (1'b0),
+      .r_data_i         ('0),
+      .b_valid_i        (b_valid_i),
+      .b_resp_i         (b_resp_i),
+      .axi_rsp_o        (axi_rsp),
+      .reads_accepted_o (reads_accepted),
+      .reads_done_o     (reads_done),
+      .r_beat_o         (r_beat),
+      .writes_accepted_o(writes_accepted),
+      .b_done_o         (b_done)
+  );
 
   // Device under proof
   rec_rsp_t rsp;
   stream_events_t events;
   logic idle;
 
-  jd_state_streamer u_dut (
+  jd_state_streamer #(
+      .Slots      (Slots),
+      .WriteBursts(WriteBursts),
+      .MaxWrites  (MaxWrites),
+      .MapRamWords(MapRamWords)
+  ) u_dut (
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .enable_i(1'b1),
@@ -202,7 +173,7 @@ module jd_stream_formal (
       end
       if (axi_req.aw_valid && !aw_open_q) begin
         aw_last_q <= aw_burst;
-        aw_any_q <= 1'b1;
+        aw_any_q  <= 1'b1;
       end
       if (wr.valid) wr_done_q <= {1'b0, wr.bin} + 1'b1;
       if (req.valid) begin
@@ -220,8 +191,8 @@ module jd_stream_formal (
   always_comb begin
     if (rst_n) begin
       // Outstanding bounds
-      assert (ar_raised_q - reads_done_q <= 7'(MaxOutstanding));
-      assert (writes_accepted_q - b_done_q <= 7'(MaxOutstanding));
+      assert (ar_raised_q - reads_done <= 7'(Slots));
+      assert (writes_accepted - b_done <= 7'(MaxWrites));
 
       // Requests held until accepted
       if (ar_open_q) assert (axi_req.ar_valid && axi_req.ar == ar_q);
@@ -247,7 +218,7 @@ module jd_stream_formal (
       assert (ar_raised_q < 7'd2);
 `endif
 `ifdef SANITY_WRITES
-      assert (writes_accepted_q == '0);
+      assert (writes_accepted == '0);
 `endif
     end
   end

@@ -62,8 +62,8 @@ module jd_stream_formal_map (
         bin_q <= bin_q + 1'b1;
         if (bin_q == 5'(Bins - 1)) begin
           active_q <= 1'b0;
-          pulse_q <= pulse_q + 1'b1;
-          done_q <= pulse_q == 2'(Pulses - 1);
+          pulse_q  <= pulse_q + 1'b1;
+          done_q   <= pulse_q == 2'(Pulses - 1);
         end
       end
     end
@@ -95,91 +95,61 @@ module jd_stream_formal_map (
     wr.record.tag = tag_t'(delay_q[GaugeDelay-1].ring_idx);
   end
 
-  axi_req_t axi_req;
-  axi_rsp_t axi_rsp;
-  logic [2:0] reads_accepted_q;
-  logic [2:0] reads_done_q;
-  logic [3:0] r_beat_q;
-  logic [2:0] writes_accepted_q;
-  logic [2:0] w_last_q;
-  logic [2:0] b_done_q;
-  logic r_wait_q;
-  logic b_wait_q;
-  logic [1:0] r_resp_q;
-  logic [7:0] r_tags_q;
-  logic [1:0] b_resp_q;
-  logic [AxiDataWidth-1:0] r_data;
-
   // Subordinate that takes every request at once and answers with legal but free timing;
   // only the record tags carry data
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  logic [2:0] reads_accepted;
+  logic [2:0] reads_done;
+  logic [3:0] r_beat;
+  logic [2:0] writes_accepted;
+  logic [2:0] b_done;
+  logic [AxiDataWidth-1:0] r_data;
   logic ar_ready;
-  logic aw_ready;
-  logic w_ready;
+
   assign ar_ready = 1'b1;
-  assign aw_ready = 1'b1;
-  assign w_ready = 1'b1;
 
   always_comb begin
     r_data = '0;
     r_data[5:2] = r_tag_low_i;
     r_data[128+5:128+2] = r_tag_high_i;
-    axi_rsp = '0;
-    axi_rsp.ar_ready = ar_ready;
-    axi_rsp.aw_ready = aw_ready;
-    axi_rsp.w_ready = w_ready;
-    axi_rsp.r_valid = r_valid_i;
-    axi_rsp.r_resp = r_resp_i;
-    axi_rsp.r_data = r_data;
-    axi_rsp.r_last = r_beat_q == 4'(BurstBeats - 1);
-    axi_rsp.b_valid = b_valid_i;
-    axi_rsp.b_resp = b_resp_i;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      reads_accepted_q <= '0;
-      reads_done_q <= '0;
-      r_beat_q <= '0;
-      writes_accepted_q <= '0;
-      w_last_q <= '0;
-      b_done_q <= '0;
-      r_wait_q <= 1'b0;
-      b_wait_q <= 1'b0;
-    end else begin
-      if (axi_req.ar_valid && ar_ready) reads_accepted_q <= reads_accepted_q + 1'b1;
-      if (r_valid_i && axi_req.r_ready) begin
-        r_beat_q <= r_beat_q + 1'b1;
-        if (r_beat_q == 4'(BurstBeats - 1)) reads_done_q <= reads_done_q + 1'b1;
-      end
-      if (axi_req.aw_valid && aw_ready) writes_accepted_q <= writes_accepted_q + 1'b1;
-      if (axi_req.w_valid && w_ready && axi_req.w.last) w_last_q <= w_last_q + 1'b1;
-      if (b_valid_i && axi_req.b_ready) b_done_q <= b_done_q + 1'b1;
-      r_wait_q <= r_valid_i && !axi_req.r_ready;
-      b_wait_q <= b_valid_i && !axi_req.b_ready;
-      r_resp_q <= r_resp_i;
-      r_tags_q <= {r_tag_high_i, r_tag_low_i};
-      b_resp_q <= b_resp_i;
-    end
-  end
-
-  // Keep the subordinate within AXI4
-  always_comb begin
-    if (rst_n) begin
-      if (r_valid_i) assume (reads_accepted_q != reads_done_q);
-      if (r_wait_q) assume (r_valid_i && r_resp_i == r_resp_q && {r_tag_high_i, r_tag_low_i} == r_tags_q);
-      if (b_valid_i) assume (writes_accepted_q != b_done_q && w_last_q != b_done_q);
-      if (b_wait_q) assume (b_valid_i && b_resp_i == b_resp_q);
-    end else begin
-      assume (!r_valid_i && !b_valid_i);
-    end
-  end
+  jd_stream_formal_axi #(
+      .CountWidth  (3),
+      .PayloadWidth(8)
+  ) u_axi (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .axi_req_i        (axi_req),
+      .ar_ready_i       (ar_ready),
+      .aw_ready_i       (1'b1),
+      .w_ready_i        (1'b1),
+      .r_valid_i        (r_valid_i),
+      .r_resp_i         (r_resp_i),
+      .r_payload_i      ({r_tag_high_i, r_tag_low_i}),
+      .r_data_i         (r_data),
+      .b_valid_i        (b_valid_i),
+      .b_resp_i         (b_resp_i),
+      .axi_rsp_o        (axi_rsp),
+      .reads_accepted_o (reads_accepted),
+      .reads_done_o     (reads_done),
+      .r_beat_o         (r_beat),
+      .writes_accepted_o(writes_accepted),
+      .b_done_o         (b_done)
+  );
 
   // Device under proof
   rec_rsp_t rsp;
   stream_events_t events;
   logic idle;
 
-  jd_state_streamer u_dut (
+  jd_state_streamer #(
+      .Slots      (4),
+      .WriteBursts(2),
+      .MaxWrites  (4),
+      .MapRamWords(64)
+  ) u_dut (
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .enable_i(1'b1),
@@ -215,8 +185,8 @@ module jd_stream_formal_map (
 
   assign ar_raise = axi_req.ar_valid && !ar_open_q;
   assign ar_pulse = axi_req.ar.addr[13:12];
-  assign r_pulse = read_order_q[reads_done_q[1:0]];
-  assign r_take = r_valid_i && axi_req.r_ready;
+  assign r_pulse  = read_order_q[reads_done[1:0]];
+  assign r_take   = r_valid_i && axi_req.r_ready;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -240,11 +210,11 @@ module jd_stream_formal_map (
         ar_seen_q[ar_pulse] <= 1'b1;
         map_at_ar_q[ar_pulse] <= map_q;
       end
-      if (axi_req.ar_valid && ar_ready) read_order_q[reads_accepted_q[1:0]] <= ar_pulse;
+      if (axi_req.ar_valid && ar_ready) read_order_q[reads_accepted[1:0]] <= ar_pulse;
       if (r_take) begin
-        arrived_q[r_pulse][r_beat_q] <= 1'b1;
-        beat_error_q[r_pulse][r_beat_q] <= r_resp_i[1];
-        beat_tags_q[r_pulse][r_beat_q] <= {r_tag_high_i, r_tag_low_i};
+        arrived_q[r_pulse][r_beat] <= 1'b1;
+        beat_error_q[r_pulse][r_beat] <= r_resp_i[1];
+        beat_tags_q[r_pulse][r_beat] <= {r_tag_high_i, r_tag_low_i};
       end
 
       // Set the bit on an error response and clear it on OKAY, as no attempt can be dropped here
@@ -266,7 +236,7 @@ module jd_stream_formal_map (
     req_arrived = arrived_q[pulse_q][req_beat];
     req_error = beat_error_q[pulse_q][req_beat];
     req_tag = bin_q[0] ? beat_tags_q[pulse_q][req_beat][7:4] : beat_tags_q[pulse_q][req_beat][3:0];
-    if (r_take && r_pulse == pulse_q && r_beat_q == req_beat && reads_accepted_q != reads_done_q) begin
+    if (r_take && r_pulse == pulse_q && r_beat == req_beat && reads_accepted != reads_done) begin
       req_arrived = 1'b1;
       req_error = r_resp_i[1];
       req_tag = bin_q[0] ? r_tag_high_i : r_tag_low_i;
@@ -333,15 +303,16 @@ module jd_stream_formal_map (
         assert (!asked_before_q[ar_pulse]);
 
         // Read-after-write interlock: the write of every earlier pulse has its B
-        assert (b_done_q >= 3'(ar_pulse));
+        assert (b_done >= 3'(ar_pulse));
       end
 
       // Status and record of every response
       assert (rsp.valid == exp_valid_q[Last]);
       if (exp_valid_q[Last]) begin
         assert (rsp.status == exp_status_q[Last]);
-        if (exp_status_q[Last] inside {REC_HIT, REC_STALE}) assert (rsp.record.tag == exp_tag_q[Last]);
-        else assert (rsp.record == '0);
+        if (exp_status_q[Last] inside {REC_HIT, REC_STALE})
+          assert (rsp.record.tag == exp_tag_q[Last]);
+          else assert (rsp.record == '0);
       end
 
       // Deliberately false, to show that both map outcomes take place within the depth

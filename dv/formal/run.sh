@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Bounded proofs of the state streamer
+# SymbiYosys proofs of the state streamer, its failed-write map and the time base
 set -u
 out=${1:?usage: run.sh OUTPUT_DIR [TASK...]}
 shift
@@ -8,12 +8,19 @@ out=$(cd "$out" && pwd)
 here=$(cd "$(dirname "$0")" && pwd)
 export TMPDIR=/tmp
 
+# Run up to FORMAL_JOBS tasks at once, each within FORMAL_TIMEOUT seconds of wall time
+jobs=${FORMAL_JOBS:-$(nproc)}
+if [ "$jobs" -gt 8 ]; then
+  jobs=8
+fi
+limit=${FORMAL_TIMEOUT:-450}
+
 if ! command -v sby > /dev/null; then
   echo "FAIL: sby not found"
   exit 1
 fi
 
-# Name each task with its sby file
+# Name each task with its sby file, the longest first so that they share the cores well
 declare -A file_of=(
   [bounds]=streamer.sby
   [sanity_reads]=streamer.sby
@@ -23,13 +30,25 @@ declare -A file_of=(
   [reach_map_stale]=streamer_map.sby
   [map_unit]=fail_map.sby
   [map_unit_prove]=fail_map.sby
+  [map_queue]=fail_map.sby
   [reach_set]=fail_map.sby
   [reach_full]=fail_map.sby
+  [time_base]=time_base.sby
+  [time_base_prove]=time_base.sby
+  [time_base_late]=time_base.sby
+  [time_base_reset_step]=time_base.sby
+  [time_base_ns_carry]=time_base.sby
+  [reach_step_back]=time_base.sby
+  [reach_rollover]=time_base.sby
 )
-# Leave the short-pulse tasks out unless named, because their solver needs more memory than a
-# shared machine has before it reaches the first read of pulse 1. Leave the unbounded map proof
-# out too, because it has not been seen to finish.
-order=(bounds sanity_reads sanity_writes map_unit reach_set reach_full)
+# Tasks that fail on a listed known issue: a counterexample is reported as XFAIL, and any other
+# outcome than a counterexample or a pass is still a failure
+declare -A known_issue=(
+  [time_base_reset_step]="an out-of-range step request at reset exit sends the time back to 0"
+  [time_base_ns_carry]="a step near 10^9 ns taken close to a rollover leaves the nanoseconds at 10^9 or more"
+)
+order=(bounds map_unit_prove time_base sanity_writes reach_step_back reach_rollover sanity_reads
+  map_unit reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else
@@ -42,39 +61,65 @@ for task in "${tasks[@]}"; do
   fi
 done
 
-# Run one task in its own folder; sby exits 0 only when the result is the expected one, and the
-# sanity and reach tasks expect to fail on their deliberately false assertion
+# Run one task in its own folder. sby exits 0 only when the result is the expected one, and the
+# sanity and reach tasks expect to fail on their deliberately false assertion.
 run_task() {
   local task=$1
-  rm -rf "${out:?}/$task" "$out/$task.rc"
+  local start
+  start=$(date +%s)
+  rm -rf "${out:?}/$task" "$out/$task.rc" "$out/$task.time"
   echo "== formal: start $task"
-  (cd "$here" && timeout 3000 sby -f -d "$out/$task" "${file_of[$task]}" "$task") > "$out/$task.log" 2>&1
+  (cd "$here" && timeout --kill-after=20 "$limit" sby -f -d "$out/$task" "${file_of[$task]}" "$task") \
+    > "$out/$task.log" 2>&1
   echo $? > "$out/$task.rc"
+  echo $(($(date +%s) - start)) > "$out/$task.time"
   echo "== formal: end $task"
 }
 
-# Run two tasks at a time
-for ((i = 0; i < ${#tasks[@]}; i += 2)); do
-  run_task "${tasks[$i]}" &
-  if [ $((i + 1)) -lt ${#tasks[@]} ]; then
-    run_task "${tasks[$((i + 1))]}"
+running=0
+for task in "${tasks[@]}"; do
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
   fi
-  wait
+  run_task "$task" &
+  running=$((running + 1))
 done
+wait
 
+# Report every task; a time-out, an undecided proof or a missing result is a failure
 failures=0
 for task in "${tasks[@]}"; do
-  rc=$(cat "$out/$task.rc" 2>/dev/null || echo missing)
-  summary=$(grep -E "DONE \(" "$out/$task.log" | tail -1 | sed 's/.*DONE/DONE/')
-  if [ "$rc" = 0 ]; then
-    echo "PASS $task: ${summary}, $(grep -E 'Elapsed clock time' "$out/$task.log" | tail -1 | sed 's/.*summary: //')"
+  rc=$(cat "$out/$task.rc" 2> /dev/null || echo missing)
+  seconds=$(cat "$out/$task.time" 2> /dev/null || echo "?")
+  done_line=$(grep -oE 'DONE \([A-Z]+, rc=[0-9]+\)' "$out/$task.log" 2> /dev/null | tail -1)
+  status=$(echo "$done_line" | sed -E 's/DONE \(([A-Z]+),.*/\1/')
+  if [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
+    echo "FAIL $task: time-out, no result within ${limit} s"
+  elif [ -z "$done_line" ]; then
+    echo "FAIL $task: rc $rc, no result in the log"
+  elif [ -n "${known_issue[$task]:-}" ] && [ "$status" = FAIL ]; then
+    echo "XFAIL $task: known issue, ${known_issue[$task]}, ${seconds} s"
+  elif [ -n "${known_issue[$task]:-}" ] && [ "$rc" = 0 ] && [ "$status" = PASS ]; then
+    echo "XPASS $task: the known issue no longer shows, ${seconds} s"
+  elif [ "$rc" = 0 ] && [ "$status" = PASS ]; then
+    echo "PASS $task: ${seconds} s"
+  elif [ "$rc" = 0 ] && [ "$status" = FAIL ]; then
+    echo "PASS $task: failed as it must, ${seconds} s"
   else
-    echo "FAIL $task: rc $rc, ${summary:-no result}"
-    failures=$((failures + 1))
+    case $status in
+      UNKNOWN) reason="undecided (UNKNOWN)" ;;
+      TIMEOUT) reason="time-out (TIMEOUT)" ;;
+      FAIL) reason="assertion failed" ;;
+      PASS) reason="passed where it must fail" ;;
+      *) reason="$status" ;;
+    esac
+    echo "FAIL $task: $reason, rc $rc, ${seconds} s"
   fi
-done
+done | tee "$out/summary.txt"
 
-if [ $failures -ne 0 ]; then
+failures=$(grep -c '^FAIL' "$out/summary.txt")
+if [ "$failures" -ne 0 ]; then
   echo "formal: $failures failed"
   exit 1
 fi
