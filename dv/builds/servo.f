@@ -1,5 +1,6 @@
 -f rtl/jd_sim_models.f
 -f rtl/jd_top.f
+dv/sva/jd_time_base_sva.sv
 +incdir+dv/env
 +incdir+dv/tb_servo
 dv/env/jd_env_pkg.sv

@@ -1,4 +1,5 @@
 -f rtl/jd_sim_models.f
 -f rtl/jd_top.f
+dv/sva/jd_time_base_sva.sv
 +incdir+dv/tb_timing
 dv/tb_timing/tb_timing.sv
