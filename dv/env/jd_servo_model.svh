@@ -33,6 +33,8 @@ class jd_servo_model;
   localparam longint IntMin = -64'sd2147483648;
   localparam longint IMax = (64'sd1 <<< 36) - 1;
   localparam longint WordMax = (64'sd1 <<< 20) - 1;
+  localparam longint TermMax = (64'sd1 <<< 37) - 1;
+  localparam longint TermMin = -(64'sd1 <<< 37);
 
   // Registers and time base settings
   servo_regs_t regs;
@@ -59,6 +61,16 @@ class jd_servo_model;
   longint step_cycle;
   longint next_end;
   int unsigned last_dac;
+  bit anti_windup;
+
+  // DAC frames: requests in cycle order, the word waiting for the DAC and the first free cycle
+  value_t dac_requests[$];
+  bit dac_waiting;
+  value_t dac_wait;
+  longint dac_free;
+  int dac_replaced;
+  int dac_delayed;
+  int dac_dropped;
 
   // Expected outputs
   event_t events[$];
@@ -81,6 +93,12 @@ class jd_servo_model;
     ref_lost = 0;
     next_end = -1;
     verbose = 0;
+    anti_windup = 1;
+    dac_waiting = 0;
+    dac_free = 0;
+    dac_replaced = 0;
+    dac_delayed = 0;
+    dac_dropped = 0;
   endfunction
 
   function void configure(servo_regs_t regs, longint interval_ns, tu_t addend);
@@ -187,12 +205,57 @@ class jd_servo_model;
     ref_lost = new_ref_lost;
   endfunction
 
+  // A loop word requested in a cycle
   function void send(longint cycle, longint value);
     value_t v;
+    int k = dac_requests.size();
     word = value;
     v.cycle = cycle;
     v.value = value;
+    while (k > 0 && dac_requests[k-1].cycle > cycle) k--;
+    dac_requests.insert(k, v);
+  endfunction
+
+  // Start a frame in cycle w
+  function void start_frame(longint w, longint value);
+    value_t v;
+    v.cycle = w;
+    v.value = value;
     dac_words.push_back(v);
+    last_dac = 32'(value);
+    dac_free = w + 1 + 50 * (longint'(regs.dac_div) + 1);
+  endfunction
+
+  // Start the frames of every request up to a cycle; a waiting word starts when the DAC is free and a
+  // newer request replaces it
+  function void resolve_dac(longint upto);
+    forever begin
+      bit have_request = dac_requests.size() > 0 && dac_requests[0].cycle <= upto;
+      if (dac_waiting && dac_free <= upto && (!have_request || dac_requests[0].cycle > dac_free)) begin
+        start_frame(dac_free, dac_wait.value);
+        dac_waiting = 0;
+        continue;
+      end
+      if (!have_request) break;
+      begin
+        value_t v = dac_requests.pop_front();
+        if (v.cycle >= dac_free) begin
+          start_frame(v.cycle, v.value);
+          dac_waiting = 0;
+        end else begin
+          if (dac_waiting) dac_replaced++;
+          else dac_delayed++;
+          dac_wait = v;
+          dac_waiting = 1;
+        end
+      end
+    end
+  endfunction
+
+  // Word of the last frame started up to a cycle
+  function longint frame_word(longint upto);
+    resolve_dac(upto);
+    return longint'(last_dac);
   endfunction
 
   function void push_value(ref value_t queue[$], input longint cycle, input longint value);
@@ -206,6 +269,7 @@ class jd_servo_model;
 
   function void activate(longint cycle);
     if (state != OFF) return;
+    resolve_dac(cycle);
     integ = longint'(last_dac) <<< 16;
     avg = integ;
     lock_run = 0;
@@ -217,6 +281,12 @@ class jd_servo_model;
 
   function void deactivate(longint cycle);
     if (state == OFF) return;
+
+    // Drop the loop's waiting and later words, and let a started frame finish
+    resolve_dac(cycle);
+    dac_dropped += dac_waiting + dac_requests.size();
+    dac_waiting = 0;
+    dac_requests.delete();
     state = OFF;
     set_flags(cycle + 1, 0, 0, 0);
     note(cycle, "off");
@@ -224,7 +294,12 @@ class jd_servo_model;
 
   // A software DAC write requested in cycle w
   function void software_write(longint w, int unsigned value);
-    send(w, value);
+    resolve_dac(w);
+    if (w < dac_free) begin
+      note(w, $sformatf("software DAC word 0x%05h ignored behind a busy frame", value));
+      return;
+    end
+    start_frame(w, value);
     note(w, $sformatf("software DAC word 0x%05h", value));
   endfunction
 
@@ -233,7 +308,11 @@ class jd_servo_model;
     next_end = find_end(e);
     case (state)
       ACQ_FIRST: state = ACQ_SECOND;
-      ACQ_SECOND: state = ACQ_WAIT;
+      ACQ_SECOND: begin
+        state = ACQ_WAIT;
+        if (holdover) count_missing(e);
+      end
+      ACQ_WAIT: if (holdover) count_missing(e);
       STEP: begin
         if (e >= step_cycle + 192) begin
           state = TRACK;
@@ -244,16 +323,21 @@ class jd_servo_model;
       end
       TRACK, LOCKED: begin
         if (!used) begin
-          raise(e + 4, "missing");
-          miss_run++;
           if (state == TRACK) lock_run = 0;
-          note(e, $sformatf("missing interval %0d", miss_run));
-          if (miss_run >= (regs.loss_count > 0 ? int'(regs.loss_count) : 1)) enter_holdover(e);
+          count_missing(e);
         end
       end
       default: ;
     endcase
     used = 0;
+  endfunction
+
+  // A missing interval, and the reference loss at LOSS_COUNT of them in a row
+  function void count_missing(longint e);
+    raise(e + 4, "missing");
+    miss_run++;
+    note(e, $sformatf("missing interval %0d", miss_run));
+    if (miss_run >= (regs.loss_count > 0 ? int'(regs.loss_count) : 1)) enter_holdover(e);
   endfunction
 
   function void enter_holdover(longint e);
@@ -278,12 +362,14 @@ class jd_servo_model;
     case (state)
       OFF, STEP: ;
       ACQ_WAIT, ACQ_FIRST: begin
+        miss_run = 0;
         first_e16 = e16;
         push_value(phase_err, t + 4, e32);
         state = ACQ_FIRST;
         note(t, $sformatf("first edge, error %0d", e16));
       end
       ACQ_SECOND: begin
+        miss_run = 0;
         push_value(phase_err, t + 4, e32);
         frequency_step(t, e16, e);
       end
@@ -299,6 +385,7 @@ class jd_servo_model;
       HOLDOVER: begin
         raise(t + 4, "ref_return");
         set_flags(t + 4, 0, holdover, 0);
+        miss_run = 0;
         first_e16 = e16;
         push_value(phase_err, t + 4, e32);
         state = ACQ_FIRST;
@@ -330,6 +417,40 @@ class jd_servo_model;
     note(t, $sformatf("second edge, drift %0d, word 0x%05h, step %0d tu", d, word, -e));
   endfunction
 
+  // Integrator after one update, with conditional integration: the integral term is not applied in the
+  // direction in which the proportional word alone already saturates
+  function longint loop_integrate(longint integ_before, longint e32, output longint i_term, output longint p_term);
+    longint u;
+    i_term = clamp(round_shift(longint'(regs.ki) * e32, int'(regs.ki_shift)), TermMin, TermMax);
+    p_term = clamp(round_shift(longint'(regs.kp) * e32, int'(regs.kp_shift)), TermMin, TermMax);
+    u = integ_before - 256 * p_term;
+    if (anti_windup && ((u > IMax && i_term < 0) || (u < 0 && i_term > 0))) return integ_before;
+    return clamp(integ_before - 256 * i_term, 0, IMax);
+  endfunction
+
+  // Phase errors of a recovery in TRACK from an error of e0 ns, on an ideal plant of fractional offset y0 at
+  // mid-scale with the assumed tuning slope. Each word takes effect after a fraction of its interval, and no
+  // timestamp is quantized.
+  function void predict_recovery(longint integ_start, longint word_start, real e0_ns, real y0, real delay_fraction,
+                                 int count, output real errors[$]);
+    longint integ_now = integ_start;
+    longint word_before = word_start;
+    real e_ns = e0_ns;
+    errors.delete();
+    for (int n = 0; n < count; n++) begin
+      longint e32 = clamp(longint'($floor(e_ns * 65536.0)), IntMin, IntMax);
+      longint i_term;
+      longint p_term;
+      longint w;
+      errors.push_back(e_ns);
+      integ_now = loop_integrate(integ_now, e32, i_term, p_term);
+      w = clamp((integ_now - 256 * p_term) >>> 16, 0, WordMax);
+      e_ns += real'(interval_ns) * ((1.0 - delay_fraction) * (y0 + DacSlope * (real'(w) - real'(DacCenter)))
+                                   + delay_fraction * (y0 + DacSlope * (real'(word_before) - real'(DacCenter))));
+      word_before = w;
+    end
+  endfunction
+
   // A used timestamp in TRACK or LOCKED
   function void use_edge(longint t, longint e16, longint e32, bit out_of_range, bit under);
     longint i_term;
@@ -347,9 +468,7 @@ class jd_servo_model;
     end
 
     // Loop update
-    i_term = round_shift(longint'(regs.ki) * e32, int'(regs.ki_shift));
-    p_term = round_shift(longint'(regs.kp) * e32, int'(regs.kp_shift));
-    integ = clamp(integ - 256 * i_term, 0, IMax);
+    integ = loop_integrate(integ, e32, i_term, p_term);
     word = clamp((integ - 256 * p_term) >>> 16, 0, WordMax);
     avg = avg + (((word <<< 16) - avg) >>> regs.avg_log2);
     send(t + 16, word);

@@ -101,3 +101,59 @@ servo_top_irq_ARGS := +seed=56 +test=servo_irq +ref_interval=100000 +max_cycles=
 RUNS += servo_top_lock
 servo_top_lock_BUILD := top
 servo_top_lock_ARGS := +seed=52 +test=servo_lock +ref_interval=1000000 +max_cycles=18000000
+
+# DAC words behind a busy frame: frames of 12,800 cycles against a 10 us interval
+RUNS += servo_dac_busy
+servo_dac_busy_BUILD := servo
+servo_dac_busy_ARGS := +test=dac_busy +seed=61 +ref_interval=10000 +dac_div=255 +max_cycles=400000
+
+# LOCK_COUNT and LOSS_COUNT at 0, and LOCK_THRESH at 0
+RUNS += servo_count_zero
+servo_count_zero_BUILD := servo
+servo_count_zero_ARGS := +test=zero_settings +seed=62 +ref_interval=100000 +lock_count=0 +loss_count=0 +max_cycles=4000000
+
+RUNS += servo_thresh_zero
+servo_thresh_zero_BUILD := servo
+servo_thresh_zero_ARGS := +test=zero_settings +seed=63 +ref_interval=100000 +lock_thresh=0 +max_cycles=3000000
+
+# Reference loss with AVG_LOG2 at 0 and at its maximum of 15
+RUNS += servo_avg_zero
+servo_avg_zero_BUILD := servo
+servo_avg_zero_ARGS := +test=avg_ends +seed=64 +ref_interval=100000 +avg_log2=0 +max_cycles=5000000
+
+RUNS += servo_avg_max
+servo_avg_max_BUILD := servo
+servo_avg_max_ARGS := +test=avg_ends +seed=65 +ref_interval=100000 +avg_log2=15 +max_cycles=5000000
+
+# Edges on the acceptance window's limits and one bin beyond, with a 2 ns addend so that edges fall on whole bins
+RUNS += servo_accept_edges
+servo_accept_edges_BUILD := servo
+servo_accept_edges_ARGS := +test=accept_edges +seed=66 +ref_interval=100000 +addend_ns=2 +offset=zero +walk_ppb=0 +accept_win=1 +lock_thresh=257 +max_cycles=6000000
+
+# A timestamp arriving in the cycle of an interval end, and one cycle before it
+RUNS += servo_edge_at_end
+servo_edge_at_end_BUILD := servo
+servo_edge_at_end_ARGS := +test=edge_at_end +seed=67 +ref_interval=50000 +addend_ns=2 +offset=zero +walk_ppb=0 +end_offset=0 +max_cycles=400000
+
+RUNS += servo_edge_before_end
+servo_edge_before_end_BUILD := servo
+servo_edge_before_end_ARGS := +test=edge_at_end +seed=68 +ref_interval=50000 +addend_ns=2 +offset=zero +walk_ppb=0 +end_offset=-1 +max_cycles=400000
+
+# The acquisition step held behind a software step of one second, and whole-second steps while locked
+RUNS += servo_held_step
+servo_held_step_BUILD := servo
+servo_held_step_ARGS := +test=held_step +seed=69 +ref_interval=100000 +max_cycles=4000000
+
+RUNS += servo_whole_second
+servo_whole_second_BUILD := servo
+servo_whole_second_ARGS := +test=whole_second +seed=70 +ref_interval=100000 +max_cycles=5000000
+
+# A 15 ns reference phase jump that holds the DAC word at 0, then recovery under a predicted overshoot bound
+RUNS += servo_windup
+servo_windup_BUILD := servo
+servo_windup_ARGS := +test=windup +seed=71 +ref_interval=100000 +offset=max +max_cycles=9000000
+
+# The reference lost again before the acquisition pair of its return is complete
+RUNS += servo_second_loss
+servo_second_loss_BUILD := servo
+servo_second_loss_ARGS := +test=second_loss +seed=72 +ref_interval=100000 +max_cycles=6000000

@@ -248,7 +248,6 @@
     function void model_loop(bit enable);
       if (!model_on) return;
       model.configure(bus.servo_regs, ref_interval_ns, model.addend);
-      if (plant.dac_words.size() > 0) model.last_dac = plant.dac_words[plant.dac_words.size()-1];
       if (enable) begin
         model.activate(bus.cycle);
         loop_on_cycle = bus.cycle;
@@ -264,9 +263,14 @@
       if (bus.step_applied.valid) model.apply_step(cycle + 7, step_to_tu(bus.step_applied));
       while (model.phase_err.size() > 0 && model.phase_err[0].cycle <= cycle) begin
         jd_servo_model::value_t v = model.phase_err.pop_front();
-        if (v.cycle == cycle)
+        if (v.cycle == cycle) begin
+          jd_servo_model::value_t seen;
           check(longint'(st.phase_err) == v.value,
                 $sformatf("PHASE_ERR %0d, expected %0d", st.phase_err, v.value));
+          seen.cycle = cycle;
+          seen.value = longint'(st.phase_err);
+          phase_log.push_back(seen);
+        end
       end
       while (model.dac_avg.size() > 0 && model.dac_avg[0].cycle <= cycle) begin
         jd_servo_model::value_t v = model.dac_avg.pop_front();
@@ -364,7 +368,8 @@
       // Flags
       compare_lists("flag changes", model.flags, seen_flags);
 
-      // DAC frames of the loop, by request cycle
+      // DAC frames, by start cycle
+      model.resolve_dac(bus.cycle);
       expected.delete();
       seen.delete();
       foreach (model.dac_words[i]) begin
@@ -380,7 +385,8 @@
         seen.push_back(ev);
       end
       compare_lists("DAC frames", expected, seen);
-      check(model.word == plant.vcxo.dac, $sformatf("DAC holds 0x%05h, model 0x%05h", plant.vcxo.dac, model.word));
+      check(model.last_dac == plant.vcxo.dac,
+            $sformatf("DAC holds 0x%05h, model 0x%05h", plant.vcxo.dac, model.last_dac));
 
       // Servo steps
       expected.delete();

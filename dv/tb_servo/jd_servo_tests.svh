@@ -84,7 +84,8 @@
         bus.servo_regs.kp_shift = 5'd8;
         bus.servo_regs.ki_shift = 5'd8;
         bus.servo_regs.freq_shift = 5'd8;
-      end else if (ref_interval_ns == 100_000) begin
+      end else if (ref_interval_ns == 100_000 || ref_interval_ns == 10_000) begin
+        // At 10 us the same values give a tenth of the loop gain
         bus.servo_regs.kp = 16'd16384;
         bus.servo_regs.ki = 16'd2048;
         bus.servo_regs.freq_gain = 16'd32768;
@@ -94,6 +95,38 @@
       end else begin
         check(0, $sformatf("no loop settings for an interval of %0d ns", ref_interval_ns));
       end
+      bus.servo_regs.avg_log2 = 4'd4;
+      bus.servo_regs.lock_thresh = 16'd256;
+      bus.servo_regs.lock_count = 8'd8;
+      bus.servo_regs.loss_count = 8'd3;
+      bus.servo_regs.accept_win = 16'd100;
+      bus.servo_regs.glitch_min = 8'd8;
+      override_loop_regs();
+    endtask
+
+    // Take register values given on the command line over the recommended ones
+    function void override_loop_regs();
+      int value;
+      if ($value$plusargs("avg_log2=%d", value)) bus.servo_regs.avg_log2 = 4'(value);
+      if ($value$plusargs("lock_thresh=%d", value)) bus.servo_regs.lock_thresh = 16'(value);
+      if ($value$plusargs("lock_count=%d", value)) bus.servo_regs.lock_count = 8'(value);
+      if ($value$plusargs("loss_count=%d", value)) bus.servo_regs.loss_count = 8'(value);
+      if ($value$plusargs("accept_win=%d", value)) bus.servo_regs.accept_win = 16'(value);
+      if ($value$plusargs("dac_div=%d", value)) bus.servo_regs.dac_div = 8'(value);
+      $display("tb_servo: AVG_LOG2 %0d, LOCK_THRESH %0d, LOCK_COUNT %0d, LOSS_COUNT %0d, ACCEPT_WIN %0d, DAC_DIV %0d",
+               bus.servo_regs.avg_log2, bus.servo_regs.lock_thresh, bus.servo_regs.lock_count,
+               bus.servo_regs.loss_count, bus.servo_regs.accept_win, bus.servo_regs.dac_div);
+    endfunction
+
+    // Load gains that keep the frequency correction away from the clamps
+    task set_small_correction_regs();
+      @(negedge bus.clk);
+      bus.servo_regs.kp = 16'd16384;
+      bus.servo_regs.ki = 16'd2048;
+      bus.servo_regs.kp_shift = 5'd4;
+      bus.servo_regs.ki_shift = 5'd4;
+      bus.servo_regs.freq_gain = 16'd1;
+      bus.servo_regs.freq_shift = 5'd4;
       bus.servo_regs.avg_log2 = 4'd4;
       bus.servo_regs.lock_thresh = 16'd256;
       bus.servo_regs.lock_count = 8'd8;
@@ -569,20 +602,7 @@
       if (failures > 0) return;
       reset_block(8);
 
-      // Load gains that keep the correction away from the clamps
-      @(negedge bus.clk);
-      bus.servo_regs.kp = 16'd16384;
-      bus.servo_regs.ki = 16'd2048;
-      bus.servo_regs.kp_shift = 5'd4;
-      bus.servo_regs.ki_shift = 5'd4;
-      bus.servo_regs.freq_gain = 16'd1;
-      bus.servo_regs.freq_shift = 5'd4;
-      bus.servo_regs.avg_log2 = 4'd4;
-      bus.servo_regs.lock_thresh = 16'd256;
-      bus.servo_regs.lock_count = 8'd8;
-      bus.servo_regs.loss_count = 8'd3;
-      bus.servo_regs.accept_win = 16'd100;
-      bus.servo_regs.glitch_min = 8'd8;
+      set_small_correction_regs();
       wait_cycles(100);
       calibrate_model();
 
@@ -636,6 +656,7 @@
         check(longint'(plant.dac_words[0]) == expected,
               $sformatf("word 0x%05h after the frequency correction, expected 0x%05h", plant.dac_words[0], expected));
       end
+      model.resolve_dac(bus.cycle);
       check(model.dac_words.size() >= 1 && model.dac_words[0].value == expected,
             "model's word after the frequency correction differs from the formula");
       check(servo_steps.size() == 1, $sformatf("%0d servo steps, expected one", servo_steps.size()));
@@ -658,6 +679,15 @@
         "ts_carry": test_ts_carry();
         "acq_half": test_acq_half(1);
         "acq_half_neg": test_acq_half(0);
+        "dac_busy": test_dac_busy();
+        "zero_settings": test_zero_settings();
+        "avg_ends": test_avg_ends();
+        "accept_edges": test_accept_edges();
+        "edge_at_end": test_edge_at_end();
+        "held_step": test_held_step();
+        "whole_second": test_whole_second();
+        "windup": test_windup();
+        "second_loss": test_second_loss();
         default: check(0, {"unknown test ", name});
       endcase
     endtask

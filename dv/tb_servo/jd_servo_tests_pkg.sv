@@ -44,6 +44,7 @@ package jd_servo_tests_pkg;
     longint expected_arrival[$];
     logic [2:0] last_flags;
     int ts_checked;
+    jd_servo_model::value_t phase_log[$];
 
     // Launch edges at the pin, in the block's time
     bit launch_last;
@@ -58,5 +59,6 @@ package jd_servo_tests_pkg;
 
 `include "jd_servo_tasks.svh"
 `include "jd_servo_tests.svh"
+`include "jd_servo_cases.svh"
   endclass
 endpackage
