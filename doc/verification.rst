@@ -114,6 +114,26 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - Reset in mid-traffic with a selection on and the partners reset too, and an APB access set up in the first cycle after reset.
    * - ``win_overlap``, ``win_pending``, ``nco_retune_off0``, ``nco_retune_off2``
      - A launch whose window would overlap the previous one, refused and counted, and an NCO increment change with the window at the smallest offsets, with the head bins flagged.
+   * - ``servo_dac_busy``
+     - Software and loop DAC words behind a busy frame, at a 10 us interval with frames of 12,800 cycles: a software word during a frame is ignored, loop words wait and a newer one replaces a waiting one, a waiting word is dropped when the loop is turned off, and every frame matches the servo model.
+   * - ``servo_count_zero``, ``servo_thresh_zero``
+     - LOCK_COUNT and LOSS_COUNT at 0, which act as 1 (lock after one interval under the threshold, holdover after one missing interval), and LOCK_THRESH at 0, which never locks.
+   * - ``servo_avg_zero``, ``servo_avg_max``
+     - A reference loss with AVG_LOG2 at 0, where the held word is the last loop word, and at 15, where it stays within the averaging bound of the frequency correction word, then the relock.
+   * - ``servo_accept_edges``
+     - Edges with an error of exactly plus and minus ACCEPT_WIN, which are used with that PHASE_ERR, and one serializer bin beyond, which are outside. A 2 ns addend puts every timestamp on a whole bin.
+   * - ``servo_edge_at_end``, ``servo_edge_before_end``
+     - A timestamp that arrives in the cycle of an interval end, used as the second acquisition edge, and one that arrives a cycle earlier, which replaces the first edge.
+   * - ``servo_held_step``, ``servo_whole_second``
+     - The acquisition step held behind a software step of one second, and software steps of +1, -1 and +3 s while locked, with no lock loss, no phase error and every loop word as the model predicts.
+   * - ``servo_windup``
+     - A 15 ns reference phase jump at +2 ppm holds the DAC word at 0 for many intervals, then the loop relocks with an overshoot below the bound that the model predicts with conditional integration. The run also checks that the model's prediction without conditional integration exceeds that bound.
+   * - ``servo_second_loss``
+     - The reference returns for one edge and is lost again before the acquisition pair is complete: a second reference loss with REF_LOST and HOLDOVER, three missing intervals for each loss, and the relock.
+   * - ``loop_whole_step``, ``loop_write_rules``, ``loop_ref_loss_twice``
+     - At the top level, with reference edges placed on the block's own interval boundaries: steps of +1 and -1 s while locked (LOCKED kept, PHASE_ERR 0, every DAC word unchanged, REF_TS seconds), a refused sub-second step, every timing rule of the register writes with the contents of WRITE_REFUSAL, and a second reference loss with CNT_REF_LOSS, IRQ REF_LOSS and the status flags.
+   * - ``win_overlap_step``
+     - A forward step just after an ARM brings the new run's first launch, which has no spacing check, before the window of the previous run's last launch has opened. The capture refuses it with CNT_WIN_OVERLAP and IRQ WIN_OVERLAP and no trace, and the same ARM without the step is accepted.
 
 Protocol models and formal
 --------------------------

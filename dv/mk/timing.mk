@@ -62,3 +62,19 @@ armed_latency_ARGS := +test=armed_latency +seed=14
 RUNS += launch_residual
 launch_residual_BUILD := timing
 launch_residual_ARGS := +test=launch_residual +seed=15
+
+RUNS += loop_whole_step
+loop_whole_step_BUILD := timing
+loop_whole_step_ARGS := +test=loop_whole_step +seed=16
+
+RUNS += loop_write_rules
+loop_write_rules_BUILD := timing
+loop_write_rules_ARGS := +test=loop_write_rules +seed=17
+
+RUNS += loop_ref_loss_twice
+loop_ref_loss_twice_BUILD := timing
+loop_ref_loss_twice_ARGS := +test=loop_ref_loss_twice +seed=18
+
+RUNS += win_overlap_step
+win_overlap_step_BUILD := timing
+win_overlap_step_ARGS := +test=win_overlap_step +seed=19

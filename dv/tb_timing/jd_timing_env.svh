@@ -122,6 +122,12 @@ class jd_ref_source;
 
   function logic [7:0] word(longint cycle);
     logic [7:0] result = '0;
+
+    // Forget pulses that ended well before this word
+    while (start_position.size() > 0 && start_position[0] + width[0] < 8 * cycle - 64) begin
+      void'(start_position.pop_front());
+      void'(width.pop_front());
+    end
     for (int p = 0; p < start_position.size(); p++) begin
       for (int j = 0; j < 8; j++) begin
         longint position = 8 * cycle + j;

@@ -1212,6 +1212,10 @@ task automatic run_test(string name);
     "step_catchup": test_step_catchup();
     "armed_latency": test_armed_latency();
     "launch_residual": test_launch_residual();
+    "loop_whole_step": test_loop_whole_step();
+    "loop_write_rules": test_loop_write_rules();
+    "loop_ref_loss_twice": test_loop_ref_loss_twice();
+    "win_overlap_step": test_win_overlap_step();
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       errors++;

@@ -227,8 +227,41 @@ module tb_timing;
 
   // Drive the reference word for the next cycle
   always @(posedge clk) begin
+    if (auto_ref && rst_n) place_boundary_edge();
     pps_ref <= ref_src.word(cycle + 1);
   end
+
+  // Reference edges on the block's own interval boundaries, offset by auto_error
+  bit auto_ref;
+  longint auto_interval_ns;
+  int auto_des_latency;
+  tfix_t auto_error;
+  bit auto_skip[longint];
+  longint auto_last_position;
+  longint auto_boundaries[$];
+
+  // Place the edge of a boundary that falls in the word of cycle + AutoLead, from the time of this cycle
+  localparam int AutoLead = 16;
+  function automatic void place_boundary_edge();
+    tfix_t now = tfix_from(dut.tai_time.sec, dut.tai_time.ns, dut.tai_time.frac);
+    tfix_t word_time = now + tfix_t'(AutoLead) * time_model.addend;
+    tfix_t bin = time_model.bin();
+    tfix_t interval = tfix_t'(auto_interval_ns) <<< 32;
+    tfix_t low = word_time - tfix_t'(auto_des_latency + 1) * bin;
+    tfix_t high = word_time + tfix_t'(7 - auto_des_latency) * bin;
+    tfix_t index = (low + 1 - auto_error + interval - 1) / interval;
+    tfix_t target = index * interval + auto_error;
+    longint position;
+    if (target > high) return;
+    position = 8 * (cycle + AutoLead) + longint'((target - word_time + bin - 1) / bin) + auto_des_latency;
+
+    // Place one edge per boundary, also when a step moves the time back over it
+    if (position <= auto_last_position + auto_interval_ns) return;
+    auto_last_position = position;
+    if (auto_skip.exists(longint'(index))) return;
+    ref_src.add(position, 100);
+    auto_boundaries.push_back(longint'(index));
+  endfunction
 
   // Next PRBS-15 code, bit 13 first
   function automatic logic [13:0] prbs_code();
@@ -509,6 +542,7 @@ module tb_timing;
   endtask
 
   `include "jd_timing_tests.svh"
+  `include "jd_timing_servo_tests.svh"
 
   initial begin
     int seed;
@@ -523,6 +557,10 @@ module tb_timing;
     prbs_history = 15'h4A5D;
     inject_errors = 0;
     trace_time = 0;
+    auto_ref = 0;
+    auto_error = 0;
+    auto_des_latency = 0;
+    auto_last_position = -1;
     nonzero_input = 0;
     zero_records = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "launch_grid";
