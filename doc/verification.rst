@@ -104,6 +104,10 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - The acquisition frequency difference exactly at plus and minus half an interval, at a 2 ns addend, with the DAC word checked against the formula.
    * - ``servo_top_flags``, ``servo_top_lock``
      - At the top level: the header flags and servo counters through a reference loss at 100 us, and lock within 30 intervals at 1 ms with traces flowing.
+   * - ``top_servo_lock_max``, ``top_servo_lock_min``
+     - At the top level with the DAC pins fed back into the timing plant, from +2 and -2 ppm with random-walk drift at 1 ms: lock within 30 intervals, then output PPS minus reference PPS at the plant's pins below 150 ps RMS and 500 ps peak over 20 intervals, with traces flowing. Every trace's header flags, the servo counters after every interval and every DAC frame are compared with the servo model. ``top_servo_lock_max_long`` and ``top_servo_lock_min_long`` measure the same over 200 intervals and are run by name only (``make run-top_servo_lock_max_long``).
+   * - ``top_servo_fullscale``
+     - The same closed loop at 100 us while the converters are driven with synthesized input near, at and past full scale, changing level every interval, with the unit assertions enabled and overrange reported in the trailers.
    * - ``step_busy_hold``, ``ref_step_edge``, ``step_catchup``, ``armed_latency``, ``launch_residual``
      - A CMD.STEP held until the time base takes it, reference edges placed around a step, a step while the scheduler catches up, latency and addend writes refused while armed and applied when disarmed, and the launch residual on every launch.
    * - ``top_random_cfg``, ``top_random_cfg_b``, ``top_midtrace``, ``top_hostbp_select``

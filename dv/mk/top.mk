@@ -83,3 +83,29 @@ top_hostbp_select_ARGS := +seed=19 +test=hostbp_select +max_cycles=400000
 RUNS += top_reset_early_access
 top_reset_early_access_BUILD := top
 top_reset_early_access_ARGS := +seed=20 +test=reset_early_access +max_cycles=100000
+
+# Servo lock through the closed-loop plant at 1 ms with traces flowing, from both ends of the offset range,
+# and the time error over the 20 intervals after lock
+RUNS += top_servo_lock_max
+top_servo_lock_max_BUILD := top
+top_servo_lock_max_TIMEOUT := 3600
+top_servo_lock_max_ARGS := +seed=61 +test=servo_lock +offset=max +window=20 +ref_interval=1000000 +max_cycles=30000000
+
+RUNS += top_servo_lock_min
+top_servo_lock_min_BUILD := top
+top_servo_lock_min_TIMEOUT := 3600
+top_servo_lock_min_ARGS := +seed=62 +test=servo_lock +offset=min +window=20 +ref_interval=1000000 +max_cycles=30000000
+
+# The same over 200 intervals (about 1.3e8 cycles each): run by name, not part of make test
+top_servo_lock_max_long_BUILD := top
+top_servo_lock_max_long_TIMEOUT := 36000
+top_servo_lock_max_long_ARGS := +seed=63 +test=servo_lock +offset=max +window=200 +ref_interval=1000000 +max_cycles=130000000
+
+top_servo_lock_min_long_BUILD := top
+top_servo_lock_min_long_TIMEOUT := 36000
+top_servo_lock_min_long_ARGS := +seed=64 +test=servo_lock +offset=min +window=200 +ref_interval=1000000 +max_cycles=130000000
+
+# Servo lock at 100 us with the converters driven near, at and past full scale
+RUNS += top_servo_fullscale
+top_servo_fullscale_BUILD := top
+top_servo_fullscale_ARGS := +seed=65 +test=servo_lock +fullscale +window=10 +ref_interval=100000 +max_cycles=3500000

@@ -16,6 +16,18 @@
     int servo_edge;
     longint servo_steps_seen;
 
+    // Closed-loop timing plant, which drives the reference port whenever it exists
+    jd_servo_plant plant;
+    real plant_offset_ppm;
+    real plant_phase_ns;
+    longint irq_rise_cycle = -1;
+    bit irq_last;
+    int unsigned counter_checks;
+    int unsigned counter_races;
+
+    // Reference pulse width at the plant's pin, 64 bins
+    localparam real PlantWidthNs = 15.0;
+
     // Servo counters and the model's event names, in register order
     localparam logic [11:0] ServoCounterRegs[8] = '{RegCntRefLoss, RegCntGlitch, RegCntDoubled, RegCntMissing,
                                                      RegCntOutside, RegCntLockGained, RegCntLockLost,
@@ -59,9 +71,47 @@
       reg_write(RegGlitchMin, 32'(regs.glitch_min));
     endtask
 
-    // Pin bin of nominal reference edge k, as the environment's source places it
+    // Pin bin of reference edge k, or -1 while it has not reached the pin
     function longint servo_edge_bin(int k);
+      if (plant != null) return k < plant.ref_pps.edge_bins.size() ? plant.ref_pps.edge_bins[k] : -1;
+      if (!env.pps_ref.enabled) return -1;
       return longint'($ceil(env.pps_ref.first_edge + real'(k) * env.pps_ref.interval_bins));
+    endfunction
+
+    // Take the pins of a cycle that ended and return the plant's reference word of the next cycle
+    function logic [SerBins-1:0] plant_tick(longint cycle, logic sclk, logic sync_n, logic sdin,
+                                            logic [SerBins-1:0] pps_out, logic irq);
+      if (irq === 1'b1 && !irq_last && irq_rise_cycle < 0) irq_rise_cycle = cycle;
+      irq_last = (irq === 1'b1);
+      return plant.tick(cycle, sclk, sync_n, sdin, pps_out);
+    endfunction
+
+    // Build the plant with its VCXO offset and the first reference edge at a pin position
+    function void plant_start(real first_edge_position);
+      jd_servo_plant p;
+      jd_rng draw = new(seed + 101);
+      string offset_arg;
+      real walk_ppb;
+      if (!$value$plusargs("offset=%s", offset_arg)) offset_arg = "random";
+      case (offset_arg)
+        "max": plant_offset_ppm = 2.0;
+        "min": plant_offset_ppm = -2.0;
+        "zero": plant_offset_ppm = 0.0;
+        default: plant_offset_ppm = -2.0 + 4.0 * draw.uniform();
+      endcase
+      if (!$value$plusargs("walk_ppb=%f", walk_ppb)) walk_ppb = 0.05;
+      p = new(seed + 11, plant_offset_ppm * 1.0e-6, jd_servo_model::DacSlope, jd_servo_model::DacCenter,
+              walk_ppb * 1.0e-9, 0.0, real'(ref_interval_ns), PlantWidthNs, des_latency, ser_latency);
+      plant_phase_ns = p.vcxo.true_at(first_edge_position);
+      p.ref_pps.phase_ns = plant_phase_ns;
+      $display("[%0d] plant: offset %0.4f ppm, walk %0.3f ppb per interval, first reference edge at %0.3f ns",
+               env.cycle, plant_offset_ppm, walk_ppb, plant_phase_ns);
+      plant = p;
+    endfunction
+
+    // Reference intervals from the plant's first reference edge to a cycle
+    function real plant_intervals(longint cycle);
+      return (plant.vcxo.true_at(real'(8 * cycle)) - plant_phase_ns) / real'(ref_interval_ns);
     endfunction
 
     // Run the model over every edge and interval end up to a cycle, in cycle order
@@ -70,8 +120,7 @@
         longint bin = servo_edge_bin(servo_edge);
         longint port = bin + longint'(des_latency);
         longint c = port >>> 3;
-        longint arrival = c + 9;
-        if (!env.pps_ref.enabled) arrival = -1;
+        longint arrival = bin < 0 ? -1 : c + 9;
         if (servo.next_end >= 0 && servo.next_end <= upto && (arrival < 0 || servo.next_end <= arrival)) begin
           servo.interval_end(servo.next_end);
         end else if (arrival >= 0 && arrival <= upto) begin
@@ -117,6 +166,25 @@
       end
     endtask
 
+    // Compare the servo counters with the model's events, skipping a counter whose event falls within the reads
+    task servo_check_counters();
+      longint unsigned start = env.cycle;
+      logic [31:0] value[8];
+      for (int i = 0; i < 8; i++) reg_read(ServoCounterRegs[i], value[i]);
+      servo_predict(longint'(env.cycle));
+      for (int i = 0; i < 8; i++) begin
+        int count_before = servo_events_before(ServoCounterEvents[i], longint'(start) - 8);
+        int count_after = servo_events_before(ServoCounterEvents[i], longint'(env.cycle));
+        if (count_before != count_after) begin
+          counter_races++;
+          continue;
+        end
+        check(value[i] == 32'(count_after),
+              $sformatf("counter %s reads %0d, model %0d", ServoCounterEvents[i], value[i], count_after));
+      end
+      counter_checks++;
+    endtask
+
     // Compare header flags of every trace and the servo counters with the model
     task servo_check(int unsigned first_trace, output int unsigned locked_traces);
       int checked = 0;
@@ -141,87 +209,209 @@
       $display("[%0d] servo: header flags of %0d traces checked against the model, %0d locked", env.cycle, checked,
                locked_traces);
       check(checked > 0, "no trace header checked");
-
-      // Counters against the model's events
-      for (int i = 0; i < 8; i++) begin
-        logic [31:0] value;
-        reg_read(ServoCounterRegs[i], value);
-        check(value == 32'(servo_events_before(ServoCounterEvents[i], longint'(env.cycle))),
-              $sformatf("counter %s reads %0d, model %0d", ServoCounterEvents[i], value,
-                        servo_events_before(ServoCounterEvents[i], longint'(env.cycle))));
-      end
+      servo_check_counters();
+      $display("[%0d] servo: counters compared with the model %0d times, %0d reads skipped next to an event",
+               env.cycle, counter_checks, counter_races);
     endtask
 
-    // Loop lock with traces flowing, header flags and servo counters against the model
+    // Compare the DAC frames decoded at the plant with the model's loop words, by request cycle
+    function void plant_check_dac();
+      int shown = 0;
+      int count = servo.dac_words.size() > plant.dac_words.size() ? servo.dac_words.size() : plant.dac_words.size();
+      check(plant.dac_rx.bad_frames == 0, $sformatf("%0d malformed DAC frames", plant.dac_rx.bad_frames));
+      for (int i = 0; i < count && shown < 6; i++) begin
+        string expected = i < servo.dac_words.size() ?
+            $sformatf("0x%05h in cycle %0d", servo.dac_words[i].value, servo.dac_words[i].cycle) : "none";
+        string seen = i < plant.dac_words.size() ?
+            $sformatf("0x%05h in cycle %0d", plant.dac_words[i], plant.dac_starts[i] - 1) : "none";
+        if (expected != seen) begin
+          check(0, $sformatf("DAC frame %0d: seen %s, expected %s", i, seen, expected));
+          shown++;
+        end
+      end
+      check(longint'(plant.vcxo.dac) == servo.word,
+            $sformatf("DAC holds 0x%05h, model 0x%05h", plant.vcxo.dac, servo.word));
+      $display("[%0d] servo: %0d DAC frames compared with the model, VCXO at %0.4f ppm", env.cycle, count,
+               plant.vcxo.freq * 1.0e6);
+    endfunction
+
+    // Time error of the output PPS at the pin over a window of intervals after a cycle
+    function void plant_time_error(longint after_cycle, int count, output real rms_ps, output real peak_ps,
+                                   output int edges);
+      real sum_sq = 0.0;
+      real after_true = plant.vcxo.true_at(real'(8 * after_cycle));
+      int first_index = -1;
+      peak_ps = 0.0;
+      edges = 0;
+      for (int i = 0; i < plant.meter.error_ps.size() && edges < count; i++) begin
+        real err = plant.meter.error_ps[i];
+        if (plant.ref_pps.nominal(plant.meter.edge_index[i]) <= after_true) continue;
+        if (first_index < 0) first_index = plant.meter.edge_index[i];
+        check(plant.meter.edge_index[i] == first_index + edges,
+              $sformatf("output PPS of interval %0d follows interval %0d", plant.meter.edge_index[i],
+                        first_index + edges - 1));
+        sum_sq += err * err;
+        if (err > peak_ps) peak_ps = err;
+        if (-err > peak_ps) peak_ps = -err;
+        edges++;
+      end
+      rms_ps = edges > 0 ? $sqrt(sum_sq / real'(edges)) : 0.0;
+    endfunction
+
+    // Drive the converters near and at full scale, changing the level every interval
+    function void fullscale_level(int interval);
+      case (interval % 4)
+        0: begin
+          env.synth.simple = 1;
+          env.synth.rms_codes = 8000.0;
+        end
+        1: begin
+          env.synth.simple = 1;
+          env.synth.rms_codes = 8191.0;
+        end
+        2: begin
+          env.synth.simple = 1;
+          env.synth.rms_codes = 9000.0;
+        end
+        default: begin
+          env.synth.simple = 0;
+          env.synth.rms_codes = 4000.0;
+        end
+      endcase
+    endfunction
+
+    // Loop lock through the closed-loop plant with traces flowing, header flags and servo counters against the model
     task test_servo_lock();
       bit with_loss = $test$plusargs("servo_loss");
+      bit fullscale = $test$plusargs("fullscale");
       jd_pulse_cfg cfg = base_cfg();
       servo_regs_t regs;
       longint t0_sec, t0_ns;
       longint unsigned first_edge_cycle;
       longint unsigned lock_cycle = 0;
+      longint window_start;
+      longint unsigned interval_cycles = longint'(real'(ref_interval_ns) / 1.875);
       int unsigned locked_traces;
       int unsigned first_trace;
+      int unsigned ovr_traces = 0;
+      int window;
+      int edges;
+      int intervals_run = 0;
+      real lock_intervals = -1.0;
+      real rms_ps;
+      real peak_ps;
       logic [31:0] status;
-      real interval_bins = real'(ref_interval_ns) / 0.234375;
-      cfg.period_ns = 16000;
+      if (!$value$plusargs("window=%d", window)) window = 0;
+      if (!$value$plusargs("period=%d", cfg.period_ns)) cfg.period_ns = 16000;
+      if (!$value$plusargs("win_length=%d", cfg.win_length)) cfg.win_length = 1024;
 
-      // Send zero converter codes because only the trace headers are checked, and the sample path runs faster
-      env.adc.source = jd_converter::SRC_ZERO;
+      // Send zero converter codes unless full scale is asked for, because the sample path then runs faster
+      if (fullscale) begin
+        env.synth.gate_bins = cfg.gate_bins;
+        env.synth.fiber_bins = fiber_of_bin(cfg, cfg.win_length) + 1024;
+        env.synth.build();
+        fullscale_level(0);
+      end else begin
+        env.adc.source = jd_converter::SRC_ZERO;
+      end
       env.mem.add_region(40'(cfg.state_base), 16 * longint'(cfg.win_length));
       reset_block(8);
+      if (fullscale) load_coefficients(0, cfg.gate_bins, 1400.0 * 16.0 / real'(cfg.gate_bins));
       write_latencies();
       servo_setup(regs);
       write_shadow(cfg);
       enable_and_arm(20000, t0_sec, t0_ns);
       first_trace = env.sink.traces.size();
+      reg_write(RegIrqEnable, 32'h1 << IrqLockGained);
 
-      // The plant has no DAC path here, so the reference keeps the nominal interval
+      // Start the model and the loop, with the plant's first reference edge a little later
       servo = new();
       servo.configure(regs, ref_interval_ns, jd_servo_model::tu_t'(64'h1_E000_0000));
       servo.calibrate(longint'(cycle_ref), jd_servo_model::tu_t'(time_ref));
       reg_write(RegServoCtrl, 32'h1);
       servo.activate(longint'(env.apb.done_cycle));
-      env.pps_ref.interval_bins = interval_bins;
-      env.pps_ref.first_edge = real'(8 * (env.cycle + 2000)) + 0.37;
-      env.pps_ref.enabled = 1;
       first_edge_cycle = env.cycle + 2000;
+      plant_start(real'(8 * first_edge_cycle) + 0.37);
       $display("[%0d] servo: loop on, first reference edge in cycle %0d, interval %0d ns", env.cycle,
                first_edge_cycle, ref_interval_ns);
 
       // Wait for lock, at most 30 intervals after the first edge
       for (int i = 0; i < 31 && lock_cycle == 0; i++) begin
-        servo_wait(longint'(real'(ref_interval_ns) / 1.875));
+        if (fullscale) fullscale_level(intervals_run);
+        servo_wait(interval_cycles);
+        intervals_run++;
+        servo_check_counters();
         reg_read(RegStatus, status);
         if (status[StatusLocked]) lock_cycle = env.cycle;
-        $display("[%0d] servo: %0d intervals, STATUS 0x%03h, %0d traces", env.cycle, i + 1, status,
-                 env.sink.traces.size());
+        $display("[%0d] servo: %0d intervals, STATUS 0x%03h, %0d traces, DAC 0x%05h", env.cycle, i + 1, status,
+                 env.sink.traces.size(), plant.vcxo.dac);
+        $fflush();
       end
       check(lock_cycle != 0, "STATUS.LOCKED not set within 30 reference intervals");
-      foreach (servo.flags[i])
-        if (servo.flags[i].name == "100" && lock_cycle != 0)
-          $display("RESULT top-level lock %0.2f intervals after the first reference edge (target 30), model %0.2f",
-                   real'(lock_cycle - first_edge_cycle) * 1.875 / real'(ref_interval_ns),
-                   real'(servo.flags[i].cycle - longint'(first_edge_cycle)) * 1.875 / real'(ref_interval_ns));
-      servo_wait(longint'(real'(ref_interval_ns) / 1.875) * 2);
+      check(irq_rise_cycle >= 0, "irq_o did not rise for LOCK_GAINED");
+      if (irq_rise_cycle >= 0) begin
+        longint model_lock = -1;
+        foreach (servo.flags[i]) if (servo.flags[i].name == "100" && model_lock < 0) model_lock = servo.flags[i].cycle;
+        lock_intervals = plant_intervals(irq_rise_cycle);
+        check(model_lock >= 0 && irq_rise_cycle >= model_lock && irq_rise_cycle <= model_lock + 8,
+              $sformatf("irq_o rose for LOCK_GAINED in cycle %0d, model locks in cycle %0d", irq_rise_cycle,
+                        model_lock));
+        check(lock_intervals <= 30.0, $sformatf("lock after %0.2f intervals, target 30", lock_intervals));
+      end
 
       // Lose the reference for five intervals and bring it back
       if (with_loss) begin
-        longint unsigned stop_at = env.cycle;
-        $display("[%0d] servo: reference off for five intervals", env.cycle);
-        servo_predict(longint'(env.cycle));
-        env.pps_ref.enabled = 0;
-        servo_wait(longint'(real'(ref_interval_ns) / 1.875) * 5);
-        env.pps_ref.first_edge += interval_bins * real'($ceil((real'(8 * env.cycle) - env.pps_ref.first_edge) /
-                                                              interval_bins));
-        servo_edge = 0;
-        env.pps_ref.enabled = 1;
-        $display("[%0d] servo: reference back", env.cycle);
-        servo_wait(longint'(real'(ref_interval_ns) / 1.875) * 18);
+        servo_wait(2 * interval_cycles);
+        plant.ref_pps.lost_from = plant.ref_pps.next_index;
+        plant.ref_pps.lost_to = plant.ref_pps.next_index + 4;
+        $display("[%0d] servo: reference edges %0d to %0d dropped", env.cycle, plant.ref_pps.lost_from,
+                 plant.ref_pps.lost_to);
+        for (int i = 0; i < 20; i++) begin
+          servo_wait(interval_cycles);
+          servo_check_counters();
+        end
+      end
+
+      // Measure the time error over the window that follows, or wait two intervals without a window
+      window_start = with_loss ? longint'(env.cycle) : irq_rise_cycle;
+      for (int i = 0; i < window + 2; i++) begin
+        if (fullscale) fullscale_level(intervals_run);
+        servo_wait(interval_cycles);
+        intervals_run++;
+        servo_check_counters();
+        if ((i + 1) % 10 == 0 || i + 1 == window + 2)
+          $display("[%0d] servo: tracking %0d of %0d intervals, %0d traces, DAC 0x%05h, last PPS error %0.1f ps",
+                   env.cycle, i + 1, window + 2, env.sink.traces.size(), plant.vcxo.dac,
+                   plant.meter.error_ps.size() > 0 ? plant.meter.error_ps[plant.meter.error_ps.size()-1] : 0.0);
+        $fflush();
+      end
+      $display("RESULT top-level lock %0.2f intervals (target 30), offset %0.4f ppm, interval %0d ns",
+               lock_intervals, plant_offset_ppm, ref_interval_ns);
+      if (window > 0) begin
+        plant_time_error(window_start, window, rms_ps, peak_ps, edges);
+        $display("RESULT top-level time error %0.1f ps RMS (target 150), %0.1f ps peak (target 500) over %0d intervals",
+                 rms_ps, peak_ps, edges);
+        check(edges == window, $sformatf("%0d output PPS edges measured after lock, expected %0d", edges, window));
+        if (ref_interval_ns == 1_000_000) begin
+          check(rms_ps < 150.0, $sformatf("time error %0.1f ps RMS, target below 150", rms_ps));
+          check(peak_ps < 500.0, $sformatf("time error %0.1f ps peak, target below 500", peak_ps));
+        end
+      end
+
+      // With a clean reference the lock holds and one step is made
+      if (!with_loss) begin
+        check(servo_events_before("lock_lost", longint'(env.cycle)) == 0, "the model loses lock on a clean reference");
+        check(servo.steps.size() == 1, $sformatf("%0d servo steps in the model, expected one", servo.steps.size()));
       end
       servo_predict(longint'(env.cycle));
       servo_check(first_trace, locked_traces);
+      plant_check_dac();
       check(locked_traces > 0, "no trace header carries the locked flag");
+      if (fullscale) begin
+        for (int i = int'(first_trace); i < env.sink.traces.size(); i++) if (env.sink.traces[i].ovr > 0) ovr_traces++;
+        $display("[%0d] servo: %0d traces report overrange bins", env.cycle, ovr_traces);
+        check(ovr_traces > 0, "no trace reports overrange with the converters driven past full scale");
+      end
       begin
         logic [31:0] irq_status;
         reg_read(RegIrqStatus, irq_status);

@@ -118,7 +118,9 @@ module tb_top;
       env.tick(!bus.rst_n, pready, prdata, pslverr, axi_req, axis, launch_word, pps_out);
       adc_x <= env.adc_x;
       adc_y <= env.adc_y;
-      pps_ref <= env.pps_word;
+      if (tests.plant != null)
+        pps_ref <= tests.plant_tick(longint'(env.cycle) - 1, dac_sclk, dac_sync_n, dac_sdin, pps_out, irq);
+      else pps_ref <= env.pps_word;
       paddr <= env.apb.paddr;
       psel <= env.apb.psel;
       penable <= env.apb.penable;
