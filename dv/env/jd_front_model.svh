@@ -74,6 +74,7 @@ class jd_front_model;
     c0 = p >>> 3;
     if (((c0 - cycle_r) % 2) != 0) c0--;
     align = int'(p - 8 * c0);
+    jd_ref_model::note_window(cycle_r, launch_pos >>> 3, c0);
 
     // Mix every sample of the span to baseband
     first = c0 - 64;

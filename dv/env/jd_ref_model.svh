@@ -125,9 +125,22 @@ class jd_ref_model;
   jd_pulse_cfg prev_cfg;
   bit armed_fresh;
 
-  // NCO increment of the last pulse, from the reset value on
+  // NCO increment in force after the last pulse's loads, from the reset value on
   int unsigned nco_in_force = 32'h3000_0000;
   int unsigned pulses;
+
+  // Window timing of the pulse that the sample path model ran last, handed over by that model
+  static bit window_noted;
+  static longint window_cycle_r;
+  static longint window_launch;
+  static longint window_c0;
+
+  // First cycle after the last window, and the reset that the NCO state belongs to
+  longint last_window_end = -1;
+  longint nco_cycle_r = -1;
+
+  // Bins of the last pulse left unsettled by an increment change
+  int unsigned unsettled_bins;
 
   function new();
     armed_fresh = 1;
@@ -150,6 +163,47 @@ class jd_ref_model;
   // Start again at the next arming, whose first pulse is reinitialized
   function void rearm();
     armed_fresh = 1;
+  endfunction
+
+  static function void note_window(longint cycle_r, longint launch_cycle, longint c0);
+    window_noted = 1;
+    window_cycle_r = cycle_r;
+    window_launch = launch_cycle;
+    window_c0 = c0;
+  endfunction
+
+  // Follow the NCO loads of a pulse and return how many of its first bins are unsettled
+  function int unsigned nco_loads(jd_pulse_cfg cfg);
+    longint changed = -1;
+    longint distance;
+    if (!window_noted) begin
+      if (cfg.nco_inc != nco_in_force) $error("reference model: NCO increment changed without the window timing");
+      return 0;
+    end
+    window_noted = 0;
+
+    // Restore the reset increment after a reset
+    if (window_cycle_r != nco_cycle_r) begin
+      nco_in_force = 32'h3000_0000;
+      last_window_end = -1;
+      nco_cycle_r = window_cycle_r;
+    end
+
+    // Load when the ring index changes, at c_L - 1 or after a window still open then
+    if (!armed_fresh) begin
+      longint load = window_launch - 1;
+      if (last_window_end > load) load = last_window_end;
+      if (cfg.nco_inc != nco_in_force) changed = load;
+      nco_in_force = cfg.nco_inc;
+    end
+
+    // Load again at c_0, which changes the increment only for a pulse with the ring index of the one before
+    if (cfg.nco_inc != nco_in_force) changed = window_c0;
+    nco_in_force = cfg.nco_inc;
+    last_window_end = window_c0 + 2 * longint'(cfg.win_length);
+    if (changed < 0) return 0;
+    distance = window_c0 - changed;
+    return distance >= 53 ? 0 : int'((52 - distance) / 2) + 1;
   endfunction
 
   static function real magnitude(real a, real b, real c, real d);
@@ -186,6 +240,15 @@ class jd_ref_model;
     bit bin_faded_slack[];
 
     resize(length);
+
+    // Zero the bins whose filter samples precede an increment change, as the downconverter does
+    unsettled_bins = nco_loads(cfg);
+    for (int b = 0; b < int'(unsettled_bins) && b < int'(length); b++) begin
+      xr[b] = 0.0;
+      xi[b] = 0.0;
+      yr[b] = 0.0;
+      yi[b] = 0.0;
+    end
     exp.cfg = cfg;
     exp.reinit = armed_fresh || (prev_cfg != null && cfg.geometry_differs(prev_cfg));
     exp.hp_reset = prev_cfg != null && cfg.filter_differs(prev_cfg);
@@ -336,15 +399,13 @@ class jd_ref_model;
       if (ovr[b]) exp.ovr++;
     end
 
-    // Keep the current samples for the next pulse, zero in the first 27 bins after an NCO increment change
+    // Keep the current samples for the next pulse
     for (int b = 0; b < int'(length); b++) begin
-      bit drop = cfg.nco_inc != nco_in_force && b < 27;
-      rec_xr[b] = drop ? 0.0 : xr[b];
-      rec_xi[b] = drop ? 0.0 : xi[b];
-      rec_yr[b] = drop ? 0.0 : yr[b];
-      rec_yi[b] = drop ? 0.0 : yi[b];
+      rec_xr[b] = xr[b];
+      rec_xi[b] = xi[b];
+      rec_yr[b] = yr[b];
+      rec_yi[b] = yi[b];
     end
-    nco_in_force = cfg.nco_inc;
     prev_cfg = cfg;
     armed_fresh = 0;
     pulses++;
