@@ -13,7 +13,7 @@ Testbenches
    * - Testbench
      - Contents
    * - ``tb_top``
-     - The top-level environment: backscatter synthesizer, converter model with test patterns, AXI4 memory model with random latency, write stalls, error injection, a protocol checker and an out-of-area check, AXI4-Stream sink with random TREADY and a frame parser, APB4 driver, serializer and deserializer models with non-zero latencies, the reference model and the scoreboard.
+     - The top-level environment: backscatter synthesizer, converter model with test patterns, AXI4 memory model with random latency, write stalls, error injection, a protocol checker and an out-of-area check, AXI4-Stream sink with random TREADY and a frame parser, APB4 driver, serializer and deserializer models with non-zero latencies, the reference model and the scoreboard. The servo lock tests drive the reference port from the timing plant of ``tb_servo`` instead, with the DAC pins decoded into its VCXO frequency.
    * - ``tb_timing``
      - Timing and control at the top level: serializer decoders with a programmable latency at the plant's pins, a reference PPS source through a deserializer model, a DAC frame decoder, a simple AXI4 memory, a frame counter on the trace stream, and a time model calibrated from the TIME registers.
    * - ``tb_regs``
@@ -103,7 +103,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``servo_acq_half``, ``servo_acq_half_neg``
      - The acquisition frequency difference exactly at plus and minus half an interval, at a 2 ns addend, with the DAC word checked against the formula.
    * - ``servo_top_flags``, ``servo_top_lock``
-     - At the top level: the header flags and servo counters through a reference loss at 100 us, and lock within 30 intervals at 1 ms with traces flowing.
+     - At the top level through the closed-loop timing plant with a random offset: the header flags and servo counters through a reference loss at 100 us, and lock within 30 intervals at 1 ms with traces flowing.
    * - ``top_servo_lock_max``, ``top_servo_lock_min``
      - At the top level with the DAC pins fed back into the timing plant, from +2 and -2 ppm with random-walk drift at 1 ms: lock within 30 intervals, then output PPS minus reference PPS at the plant's pins below 150 ps RMS and 500 ps peak over 20 intervals, with traces flowing. Every trace's header flags, the servo counters after every interval and every DAC frame are compared with the servo model. ``top_servo_lock_max_long`` and ``top_servo_lock_min_long`` measure the same over 200 intervals and are run by name only (``make run-top_servo_lock_max_long``).
    * - ``top_servo_fullscale``
