@@ -24,6 +24,12 @@ class jd_synth;
   // Gaussian pulse of full width at half maximum gate_bins instead of the bare gate
   bit smooth;
 
+  // Share of a common polarized scatterer (0 keeps X and Y independent), its state, and the scatterer density
+  real pol_mix = 0.0;
+  real pol_angle = 0.7853981633974483;
+  real pol_phase = 0.0;
+  real density = 1.0;
+
   tone_t tones[$];
   span_t fades[$];
 
@@ -72,6 +78,7 @@ class jd_synth;
       hy_re[m] = simple ? 0.0 : sigma * rng.gauss();
       hy_im[m] = simple ? 0.0 : sigma * rng.gauss();
     end
+    if (!simple && (pol_mix > 0.0 || density < 1.0)) polarize(sigma);
     foreach (fades[i])
       for (int m = int'(fades[i].lo); m < int'(fades[i].hi) && m < int'(fiber_bins); m++) begin
         hx_re[m] = 0.0;
@@ -79,6 +86,27 @@ class jd_synth;
         hy_re[m] = 0.0;
         hy_im[m] = 0.0;
       end
+  endfunction
+
+  // Mix a common scatterer of the drawn polarization state into both channels and thin the scatterers out
+  // Draw only here, so that scenes without these knobs keep their random sequence
+  local function void polarize(real sigma);
+    real keep = $sqrt(1.0 - pol_mix);
+    real common = $sqrt(2.0 * pol_mix);
+    real cx = common * $cos(pol_angle);
+    real cy = common * $sin(pol_angle);
+    real rotate_re = $cos(pol_phase);
+    real rotate_im = $sin(pol_phase);
+    real thin = 1.0 / $sqrt(density);
+    for (int m = 0; m < int'(fiber_bins); m++) begin
+      real g_re = sigma * rng.gauss();
+      real g_im = sigma * rng.gauss();
+      real scale = rng.uniform() < density ? thin : 0.0;
+      hx_re[m] = scale * (keep * hx_re[m] + cx * g_re);
+      hx_im[m] = scale * (keep * hx_im[m] + cx * g_im);
+      hy_re[m] = scale * (keep * hy_re[m] + cy * (rotate_re * g_re - rotate_im * g_im));
+      hy_im[m] = scale * (keep * hy_im[m] + cy * (rotate_re * g_im + rotate_im * g_re));
+    end
   endfunction
 
   // Strain phase of the fiber at m for pulse n, each tone acting beyond its position
