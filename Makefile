@@ -12,6 +12,15 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 --output-split 20000 \
 	-CFLAGS -O1 -j 4
 
+# Build the benches for make test with line, branch and covergroup coverage. Every other goal,
+# including the mutant builds that name a binary directly, builds without it unless COVERAGE=1
+# is given.
+COVERAGE ?= $(if $(filter test run-%,$(MAKECMDGOALS)),1,0)
+COVERAGE_FLAGS := --coverage-line --coverage-user
+ifeq ($(COVERAGE),1)
+VERILATOR_FLAGS += $(COVERAGE_FLAGS)
+endif
+
 # Compile through ccache when it is installed
 ifeq ($(origin OBJCACHE),undefined)
 OBJCACHE := $(shell command -v ccache 2> /dev/null)
@@ -26,11 +35,12 @@ ifeq ($(SPLIT_BUILD),1)
 VERILATOR_FLAGS += -MAKEFLAGS VM_PARALLEL_BUILDS=1
 endif
 
-.PHONY: all lint elab test model formal synth pnr mutants clean help
+.PHONY: all lint elab test coverage model formal synth pnr mutants clean help
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test model formal synth pnr mutants clean"
+	@echo "targets: lint elab test coverage model formal synth pnr mutants clean"
+	@echo "coverage: merge and report the coverage data of the last make test (make test coverage)"
 
 # Test runs: each dv/mk/*.mk fragment adds to BUILDS and RUNS
 BUILDS :=
@@ -66,7 +76,7 @@ FORCE:
 # Run every test; known-issue runs are reported but do not fail the target
 test:
 	@rm -rf $(BUILD)/runs && mkdir -p $(BUILD)/runs
-	@$(MAKE) --no-print-directory -j$(JOBS) CHAIN_RUNS=1 $(addprefix $(BUILD)/runs/,$(addsuffix .result,$(RUNS)))
+	@$(MAKE) --no-print-directory -j$(JOBS) CHAIN_RUNS=1 COVERAGE=$(COVERAGE) $(addprefix $(BUILD)/runs/,$(addsuffix .result,$(RUNS)))
 	@bash dv/scripts/summary.sh $(BUILD)/runs $(RUNS)
 
 define run_recipe
@@ -88,10 +98,16 @@ endif
 # Single run by name: make run-NAME
 run-%:
 	@mkdir -p $(BUILD)/runs
-	@$(MAKE) --no-print-directory $(BUILD)/sim/$($*_BUILD)/V$($*_BUILD)
+	@$(MAKE) --no-print-directory COVERAGE=$(COVERAGE) $(BUILD)/sim/$($*_BUILD)/V$($*_BUILD)
 	@rm -f $(BUILD)/runs/$*.result
 	@$(MAKE) --no-print-directory $(BUILD)/runs/$*.result
 	@cat $(BUILD)/runs/$*.result
+
+# Merge the coverage data of the last make test and report lines, branches and cover points
+coverage:
+	python3 dv/scripts/coverage.py --runs-dir $(BUILD)/runs --out $(BUILD)/coverage \
+	  --units dv/coverage/units.txt --exclusions dv/coverage/exclusions.txt \
+	  --known-zero dv/coverage/known_zero.txt --covergroups dv/env/jd_coverage.svh dv/coverage/jd_cov_monitors.sv $(RUNS)
 
 model:
 	bash dv/murphi/run.sh $(BUILD)/model

@@ -3,14 +3,16 @@
 set -u
 name=$1 bin=$2 args=$3 xfail=$4 post=$5 dir=$6
 log=$dir/$name.log
+coverage=$dir/$name.cov.dat
 echo "== run $name"
+rm -f "$coverage"
 started=$SECONDS
 status=FAIL
 if [ ! -x "$bin" ]; then
   echo "missing binary $bin" > "$log"
 else
   # shellcheck disable=SC2086
-  timeout "${RUN_TIMEOUT:-1500}" "$bin" +verilator+rand+reset+2 +verilator+seed+7 $args +dump_dir=$dir/$name > "$log" 2>&1
+  timeout "${RUN_TIMEOUT:-1500}" "$bin" +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+"$coverage" $args +dump_dir=$dir/$name > "$log" 2>&1
   rc=$?
   [ $rc -eq 124 ] && echo "run.sh: wall-clock time-out" >> "$log"
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q -E "^(TEST FAILED|%Error|%Fatal)" "$log"; then
