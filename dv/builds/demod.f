@@ -6,3 +6,4 @@ rtl/jd_phase_demod.sv
 dv/tb_demod/tb_demod_if.sv
 dv/tb_demod/tb_demod_pkg.sv
 dv/tb_demod/tb_demod.sv
+dv/coverage/jd_cov_monitors.sv

@@ -8,3 +8,4 @@ dv/tb_gauge/jd_gauge_pkg.sv
 dv/tb_gauge/tb_gauge_if.sv
 dv/tb_gauge/jd_gauge_tests_pkg.sv
 dv/tb_gauge/tb_gauge.sv
+dv/coverage/jd_cov_monitors.sv

@@ -3,3 +3,4 @@
 +incdir+dv/tb_regs
 dv/tb_regs/jd_regs_dpi.c
 dv/tb_regs/tb_regs.sv
+dv/coverage/jd_cov_monitors.sv

@@ -7,3 +7,4 @@ rtl/jd_control.sv
 +incdir+dv/tb_regs
 dv/tb_regs/jd_regs_dpi.c
 dv/tb_regs/tb_regs_unit.sv
+dv/coverage/jd_cov_monitors.sv

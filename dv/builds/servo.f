@@ -7,3 +7,4 @@ dv/tb_servo/tb_servo_if.sv
 dv/tb_servo/jd_servo_tests_pkg.sv
 dv/tb_servo/tb_servo.sv
 -CFLAGS -O2
+dv/coverage/jd_cov_monitors.sv

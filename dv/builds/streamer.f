@@ -3,3 +3,4 @@
 dv/tb_streamer/tb_streamer_if.sv
 dv/tb_streamer/tb_streamer_pkg.sv
 dv/tb_streamer/tb_streamer.sv
+dv/coverage/jd_cov_monitors.sv

@@ -2,3 +2,4 @@
 -f rtl/jd_top.f
 +incdir+dv/tb_timing
 dv/tb_timing/tb_timing.sv
+dv/coverage/jd_cov_monitors.sv

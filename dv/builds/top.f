@@ -10,3 +10,4 @@ dv/tb_top/tb_top.sv
 // Compile at -O1 and keep the test sequences in class methods: module tasks with timing controls are inlined
 // into one coroutine that gcc at -O1 takes over 15 minutes to compile
 -CFLAGS -O1
+dv/coverage/jd_cov_monitors.sv

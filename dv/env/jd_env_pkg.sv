@@ -13,6 +13,7 @@ package jd_env_pkg;
   `include "jd_synth.svh"
   `include "jd_ref_model.svh"
   `include "jd_front_model.svh"
+  `include "jd_coverage.svh"
   `include "jd_scoreboard.svh"
   `include "jd_env.svh"
 endpackage

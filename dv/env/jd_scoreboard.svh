@@ -26,6 +26,8 @@ class jd_scoreboard;
     int unsigned sample_errors = 0;
     string who = $sformatf("pulse %0d", pulse_index);
     traces_checked++;
+    coverage().trace(tr.out_mode, tr.gauge, tr.avg_log2, tr.start, tr.count, tr.stride, cfg.win_length,
+                     tr.stream_invalid, tr.faded, tr.host_lost);
 
     // Header fields
     if (tr.pulse_index != pulse_index) error($sformatf("%s: header pulse index %0d", who, tr.pulse_index));

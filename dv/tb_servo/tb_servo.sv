@@ -77,6 +77,7 @@ module tb_servo;
     bus.cycle <= bus.cycle + 1;
     if (tests != null) begin
       pps_ref <= tests.tick(bus.cycle, dac_sclk, dac_sync_n, dac_sdin);
+      if (tests.model != null) coverage().servo_state(int'(tests.model.state));
       if (bus.cycle >= tests.max_cycles) begin
         $display("TEST FAILED: cycle watchdog at %0d", bus.cycle);
         $finish;
