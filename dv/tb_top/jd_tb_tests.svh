@@ -1292,8 +1292,10 @@
         "reset_early_access": test_reset_early_access();
         "irq": test_irq();
         "win_overlap", "nco_retune": run_sample_test(name);
+        "cov_modes": run_cov_test(name);
         default: check(0, {"unknown test ", name});
       endcase
     endtask
 
 `include "jd_tb_sample_tests.svh"
+`include "jd_tb_cov_tests.svh"

@@ -1,0 +1,73 @@
+// Top-level tests for the coverage plan
+
+    localparam int unsigned SweepGauges[4] = '{1, 5, 100, 256};
+    localparam int unsigned SweepAverages = 5;
+
+    // Selections of a 1,024-bin window: first bin, count and stride
+    localparam int unsigned SweepSelections[6][3] = '{
+        '{0, 1, 1},
+        '{3, 5, 2},
+        '{17, 64, 9},
+        '{0, 1024, 1},
+        '{0, 342, 3},
+        '{1023, 1, 1}
+    };
+
+    // Configuration number index of the sweep for one output mode
+    function jd_pulse_cfg sweep_cfg(jd_pulse_cfg base, int unsigned mode, int unsigned index);
+      jd_pulse_cfg cfg = base.copy();
+      int unsigned selection = index % 6;
+      cfg.out_mode = mode;
+      cfg.gauge = SweepGauges[index / SweepAverages];
+      cfg.avg_log2 = index % SweepAverages;
+      cfg.hp_k = index % 3 == 0 ? 0 : 4 + (index * 5) % 13;
+      cfg.out_shift = mode == 2 ? index % 4 : 6 + index % 8;
+      cfg.trace_start = SweepSelections[selection][0];
+      cfg.trace_count = SweepSelections[selection][1];
+      cfg.trace_stride = SweepSelections[selection][2];
+      return cfg;
+    endfunction
+
+    // Every gauge class and averaging length in one output mode, one set per pulse, against the model
+    task test_cov_modes();
+      jd_pulse_cfg cfg = base_cfg();
+      jd_pulse_cfg cfg_of[$];
+      jd_synth::tone_t tone;
+      int unsigned mode;
+      int unsigned sets = SweepAverages * 4;
+      if (!$value$plusargs("out_mode=%d", mode)) mode = 1;
+      $display("[%0d] sweep of output mode %0d over %0d sets", env.cycle, mode, sets);
+      tone.position = fiber_of_bin(cfg, 300);
+      tone.amplitude = 0.7;
+      tone.cycles_per_pulse = 0.09;
+      tone.phase = 0.5;
+      env.synth.tones.push_back(tone);
+
+      // Run the first set on the reinitialized pulse and the one after it
+      cfg = sweep_cfg(cfg, mode, 0);
+      start_run(cfg, 1.0);
+      cfg_of.push_back(cfg);
+      cfg_of.push_back(cfg);
+
+      // Apply the next set after every launch, so that pulse k + 2 is the first to use it
+      for (int unsigned index = 1; index < sets; index++) begin
+        jd_pulse_cfg next = sweep_cfg(cfg, mode, index);
+        apply_after(index - 1, next);
+        $display("[%0d] pulse %0d: %s", env.cycle, index + 1, next.describe());
+        cfg_of.push_back(next);
+        cfg = next;
+      end
+
+      // Check every trace, record and counter against the model
+      wait_traces(arm_trace + cfg_of.size(), 64'(cfg_of.size() + 3) * 8600);
+      wait_window_end(cfg);
+      drain();
+      check_pulses(cfg_of, cfg_of.size(), 0, 0);
+    endtask
+
+    task run_cov_test(string name);
+      case (name)
+        "cov_modes": test_cov_modes();
+        default: check(0, {"unknown test ", name});
+      endcase
+    endtask
