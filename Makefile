@@ -107,7 +107,7 @@ run-%:
 coverage:
 	python3 dv/scripts/coverage.py --runs-dir $(BUILD)/runs --out $(BUILD)/coverage \
 	  --units dv/coverage/units.txt --exclusions dv/coverage/exclusions.txt \
-	  --known-zero dv/coverage/known_zero.txt --covergroups dv/env/jd_coverage.svh dv/coverage/jd_cov_monitors.sv $(RUNS)
+	  --known-zero dv/coverage/known_zero.txt --covergroups dv/env/jd_coverage.svh --covergroups dv/coverage/jd_cov_monitors.sv $(RUNS)
 
 model:
 	bash dv/murphi/run.sh $(BUILD)/model

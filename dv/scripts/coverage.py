@@ -13,7 +13,7 @@ HEADER = "# SystemC::Coverage-3"
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
 SEPARATOR = " :: "
 CODE_TYPES = ("line", "branch")
-BRANCH_COMMENTS = ("case", "elsif")
+BRANCH_COMMENTS = ("case", "elsif", "if", "else")
 ANON_PREFIX = "__vlAnonCG_"
 
 
@@ -52,7 +52,7 @@ def read_points(path):
 
 # Expand a statement range such as "10-11,14" into line numbers
 def source_lines(point):
-    text = point.get("S", point.get("l", ""))
+    text = point.get("S") or point.get("l", "")
     lines = []
     for part in text.split(","):
         low, sep, high = part.partition("-")
@@ -150,7 +150,7 @@ def main():
     parser.add_argument("--units", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known-zero", required=True)
-    parser.add_argument("--covergroups", required=True, nargs="+")
+    parser.add_argument("--covergroups", required=True, action="append")
     parser.add_argument("--line-goal", type=float, default=90.0)
     parser.add_argument("--branch-goal", type=float, default=90.0)
     parser.add_argument("runs", nargs="+")
