@@ -3,3 +3,4 @@
 dv/sva/jd_time_base_sva.sv
 +incdir+dv/tb_timing
 dv/tb_timing/tb_timing.sv
+dv/coverage/jd_cov_monitors.sv

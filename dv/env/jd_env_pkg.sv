@@ -19,6 +19,7 @@ package jd_env_pkg;
   `include "jd_rand_pps.svh"
   `include "jd_rand_scene.svh"
   `include "jd_front_model.svh"
+  `include "jd_coverage.svh"
   `include "jd_scoreboard.svh"
   `include "jd_env.svh"
 endpackage
