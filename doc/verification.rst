@@ -87,7 +87,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``ref_dac``
      - Reference timestamps exactly at the deserializer pin with a latency of 7 bins, the glitch filter at widths 3, 7, 8 and 100 bins with GLITCH_MIN 8, and a 24-bit DAC frame with its clock divider.
    * - ``regs_top``, ``regs_unit``
-     - Reset values, access types, write masks, PSTRB, PSLVERR on unmapped and misaligned addresses, W1C, counters, the APPLY and ARM pipeline, the ring, and an access in the first cycle after reset.
+     - Reset values, access types, write masks, PSTRB, PSLVERR on unmapped and misaligned addresses, W1C, counters, the APPLY and ARM pipeline, the ring, and an access in the first cycle after reset. The unit bench also checks the timing rules under a running loop, during a step and while armed, the whole-second step under a running loop, the reasons and address in WRITE_REFUSAL, and that other refusals and taken writes leave it unchanged.
    * - ``demod_random``, ``demod_random_seed2``, ``demod_corners``
      - Phase step and magnitude against real arithmetic, steps of exactly ±π, z = 0, magnitudes at the threshold, wrap of the unwrapped phase, every record status, a reset in mid-traffic.
    * - ``servo_lock_short_max``, ``servo_lock_short_min``, and by name ``servo_lock_max``, ``servo_lock_min``, ``servo_lock_s33``, ``servo_lock_s34``
