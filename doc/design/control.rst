@@ -54,6 +54,8 @@ The selection check is rewritten as TRACE_COUNT·TRACE_STRIDE < WIN_LENGTH - TRA
 
 A settle counter restarts at every shadow write and every ring write and counts up to 3. The verdict is current once the counter has reached 3. Because shadow writes are refused while APPLY is pending and every APB transfer takes two cycles, the set is stable at least two cycles before any launch that can capture it, and an assertion checks that the verdict is current at every capture.
 
+The checks run only once per APPLY or ARM that uses them, but they cannot be spread over more cycles to share one multiplier or adder. A shadow write in access cycle A - 2, CMD.APPLY in A and a launch in A + 1 is legal, and its verdict is read in A + 2, so the three stages are the most that the register map allows. A longer check would have to delay the APPLY capture or the ARM decision, which are stated in the register map. For the same reason each stage keeps its own partial products and adds.
+
 APPLY at a launch
 -----------------
 
@@ -113,7 +115,7 @@ Outside a drain, with ENABLE low, STATUS.IDLE is held at 1 whatever the units re
 Counters and interrupts
 -----------------------
 
-Each counter adds one per cycle in which its event strobe is high and stops at 0xFFFFFFFF. A write clears it, and an event in the clearing cycle leaves it at 1. IRQ_STATUS is set by its events whatever IRQ_ENABLE holds, and a W1C write in the same cycle as a new event of that bit leaves it set. ``irq_o`` is registered from the next values of IRQ_STATUS and IRQ_ENABLE, so it changes in the same cycle as the registers that it reflects.
+Each counter adds one per cycle in which its event strobe is high and stops at 0xFFFFFFFF. Each has its own incrementer, because the events of different counters can meet in one cycle and a read includes an event of the cycle before it. A write clears it, and an event in the clearing cycle leaves it at 1. IRQ_STATUS is set by its events whatever IRQ_ENABLE holds, and a W1C write in the same cycle as a new event of that bit leaves it set. ``irq_o`` is registered from the next values of IRQ_STATUS and IRQ_ENABLE, so it changes in the same cycle as the registers that it reflects.
 
 Coefficients
 ------------

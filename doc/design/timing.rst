@@ -19,17 +19,20 @@ A step is never added to the running counter. The unit instead predicts the whol
 Cycle       Work
 ==========  ==========================================================================
 r           Request, time, addend and interval sampled
-r + 1       Fraction plus step fraction; low 24 seconds bits plus step seconds
-r + 2       Plus the 64-cycle run; nanoseconds plus step nanoseconds; high seconds bits
-r + 3       Plus the run's nanoseconds
-r + 4       The sum plus and minus 10^9, in parallel
-r + 5       Select the value in range and the seconds adjustment of -1, 0 or +1
-r + 6       Seconds adjusted, low half; start of the modulo reduction
-r + 7       Seconds adjusted, high half
-r + 7..36   Nanoseconds of V modulo REF_INTERVAL, one quotient bit per cycle
-r + 37      Phase countdown R - (V mod R), output lead rounded up to 2^-32 ns
-r + 38..40  PPS countdown, the phase countdown minus the lead, wrapped into the interval
-r + 41      Rollover flag of V
+r + 1       Fraction plus step fraction
+r + 2       Plus the fraction of the 64-cycle run
+r + 3       Nanoseconds plus step nanoseconds and the first fraction carry
+r + 4       Plus the run's nanoseconds and the second fraction carry
+r + 5       The sum minus 10^9, taken with a seconds adjustment of +1 when not negative
+r + 6       The sum plus 10^9, taken with an adjustment of -1 when the sum is negative
+r + 7       Start of the modulo reduction
+r + 8..37   Nanoseconds of V modulo REF_INTERVAL, one quotient bit per cycle
+r + 38      Phase countdown nanoseconds R - (V mod R), output lead rounded up to 2^-32 ns
+r + 39      Phase countdown fraction
+r + 40..42  PPS countdown, the phase countdown minus the lead, wrapped into the interval
+r + 43, 44  Low and high 24 seconds bits plus the step seconds
+r + 45, 46  Seconds adjusted, low and high half
+r + 47      Rollover flag of V
 r + 56      ``step_o`` registered, valid in r + 57
 r + 60, 61  PPS countdown placed and loaded
 r + 61, 62  Phase countdown placed and loaded
@@ -38,16 +41,18 @@ r + 63      Time loaded, valid from cycle J = r + 64
 
 A servo request that cannot start at once, because the sequence is running or a software request has the cycle, is kept in a one-entry register and offered again in every cycle until it starts. The software request needs no such register, because the control keeps ``sw_step_i`` valid until the sequence starts, and STATUS.STEP_BUSY covers that wait.
 
-The reduction uses one 30-bit compare and subtract per cycle against the interval shifted down by one bit each cycle, so there is no divider. Every add in the sequence is at most 33 bits, and the 48-bit seconds add is split into two halves with a registered carry. The carry look-ahead of the counter is recomputed at the load from the loaded fraction and the addend of cycle J.
+Every add of the sequence runs on one 33-bit adder, one operation per cycle, and the sequence count selects its operands and the register that takes the sum. A subtraction adds the inverted operand with a carry-in of 1, so bit 32 of the sum is the borrow or the sign. The reduction subtracts the interval, shifted down by one bit each cycle, whenever bit 32 shows that it fits, so there is no divider. The 48-bit seconds add is split into two halves with the carry kept in bit 24 of the low half. The arithmetic takes 46 of the 63 cycles before the load, so sharing the adder costs the step no latency. Only the round-up of the output lead keeps an adder of its own, because the lead can change between two cycles of the sequence. The carry look-ahead of the counter is recomputed at the load from the loaded fraction and the addend of cycle J.
 
 Countdowns
 ----------
 
 ``jd_tb_countdown`` is shared by the PPS, the reference phase and the scheduler. It holds a signed 32-bit nanosecond count, a fraction and a pending carry from the fraction into the nanoseconds, so each cycle is one 32-bit fraction add and one 32-bit add with a carry-in. The operand is minus the addend in a normal cycle, the interval minus the addend in the cycle of an event or while the count is negative, and a replacement operand for a step in the scheduler.
 
-The event decision is made one cycle ahead. The unit compares eight times the count with the addend multiples 8A to 16A, which tells whether the next count lands in [0, A) and in which eighth of A it lands. That eighth is the serializer bin. The compare is 43 bits wide (eight integer nanoseconds, the fraction and three bits for the eighths), and the count first passes a check that its upper bits are zero, so a large count never reaches the comparators. The multiples of the addend come from ``jd_tb_multiples`` in two registered stages and change only with ADDEND.
+The event decision is made one cycle ahead. Eight times the count is compared with the addend multiples 8A to 16A, which tells whether the next count lands in [0, A) and in which eighth of A it lands. That eighth is the serializer bin. The compare is 43 bits wide (eight integer nanoseconds, the fraction and three bits for the eighths), and the count first passes a check that its upper bits are zero, so a large count never reaches the comparators. The placement functions are in ``jd_tb_pkg``, and the comparators sit in the unit that owns the countdown, which passes their verdict to ``jd_tb_countdown`` as ``next_place_i``. The multiples of the addend come from ``jd_tb_multiples`` in two registered stages and change only with ADDEND. Its ``First`` parameter leaves out the multiples below it, and both units set it to 8.
 
-A load sets the count to a value and the decision register to that value's own placement, which is computed one cycle earlier with the multiples 0 to 8A. This is what lets the time base switch the PPS and phase countdowns to the new time exactly at the first word that the new time affects.
+A load sets the count to a value and the decision register to that value's own placement. The loaded value lands in the first cycle, so it must be compared with the multiples 0 to 8A. Because (j + 8)A = jA + 8A exactly, the unit adds 8A to eight times the value and compares the sum with 8A to 16A instead, which gives the same verdict bit for bit and needs no multiples below 8A. This is what lets the time base switch the PPS and phase countdowns to the new time exactly at the first word that the new time affects.
+
+A load happens once per step or arm, so its placement does not get comparators of its own. The time base places the PPS load in cycle r + 60 and the phase load in r + 61 with one shared set of nine comparators, and holds each verdict in a 4-bit register until its load in the next cycle. The step sequence keeps both values stable from r + 43 to the loads, and assertions check that the two placements never meet and that each value is unchanged at its load.
 
 The PPS countdown runs two cycles ahead of the port and includes SER_LATENCY bins, so its event cycle is two cycles before the word and the pulse generator and the port register fill those two cycles. The phase countdown runs one cycle ahead, so the registered phase output matches ``time_o`` in every cycle. Its phase is formed as R - count with a single 30-bit add, with R - 1 held in a register for the one case that needs it. The interval register changes one cycle before the phase port does, so the range assertion on the port compares with the interval of the cycle before.
 
@@ -58,7 +63,7 @@ Pulse scheduler
 
 The scheduler's countdown holds the time from T(c) to the next grid point less the output lead, (16 + SER_LATENCY)·A/8, rounded up to 2^-32 ns. The lead comes from ``jd_tb_scale``, a shift-and-add multiplier that takes nine cycles and runs continuously, so its product follows a change of its inputs within 20 cycles and is 0 for the first 20 cycles after reset. At a launch the event operand is the period of the current ring entry minus the addend, prepared from the ring in three registered stages. It is also latched as the operand for skipped grid points until the next launch.
 
-Arming takes nine steps: the seconds are compared with T and T + 1, the nanosecond difference is formed, the range is checked on it, and the lead, the fraction of T and ten addends (the cycles until the load) are subtracted with one add per stage. The countdown is placed in cycle s + 8 and loaded in cycle s + 9.
+Arming takes nine steps: the seconds are compared with T and T + 1, the nanosecond difference is formed, the range is checked on it, and the lead, the fraction of T and ten addends (the cycles until the load) are subtracted with one add per stage. The start nanoseconds take the borrow of the negated fraction as a missing carry-in, so one add gives them. In cycle s + 8 eight times the start value plus 8A is registered, and in cycle s + 9 it is placed and loaded. The placement in s + 9 uses the countdown's own comparators, which select the start value in place of the count in that cycle when the scheduler is disarmed. A disarmed countdown is vetoed in every cycle and is reloaded by the arm, so its own verdict is not needed then, and an arm can load only when ``armed`` is 0 in the load cycle. The multiples of s + 8 and s + 9 are the same because ADDEND cannot change during an arm (see the ADDEND rule in the timing section of the interface specification).
 
 A step reaches the scheduler seven cycles before the time changes. Over three stages it forms -(Δ + A) and checks the range, and the countdown takes that value as its operand in place of the normal one in cycle J - 4. The countdown runs two cycles ahead of the port, so from cycle J - 3 on its decisions are for words in the stepped time, while the decision made in cycle J - 4 itself still predicts the old count and is for the word of cycle J - 1, which is in the old time. Both are therefore right without any correction. When the old count predicts a launch for cycle J - 3, the operand waits until the cycle after that launch, which is far from any other grid point. The step operand has priority over the period that is added for a passed grid point, so a step that arrives while the count is negative is applied in cycle J - 4 like any other, and the count decides which grid points have passed in the stepped time. The grid index is not advanced in that cycle.
 
@@ -67,6 +72,8 @@ Steps can follow each other into the countdown while it is still negative, so th
 The spacing rule needs floor(8·P/A), which a restoring divider computes in 28 cycles after each launch with a 37-bit compare per cycle. Its result, adjusted by the previous launch's bin, is split into a cycle count and a bin, so the check against the cycles since the last launch is one 33-bit compare and a 3-bit compare, in parallel with the placement. The check vetoes the decision, and the grid point then passes and is counted by the negative-count rule like any other skipped point.
 
 The descriptor takes T in the cycle of ``launch_o``, so a step between the decision and the port cannot affect it, and adds (SER_LATENCY + bin)·A/8 in 2^-35 ns units. The 45-bit offset is formed a cycle earlier from the bin, and the fraction carry, the nanoseconds and the rollover with the seconds increment take one stage each. The residual is eight times the count at the launch less the bin's multiple of A, shifted to 2^-16 ns. The count is short of the grid time by the part of a 2^-35 ns unit that the lead lost when it was rounded up to 2^-32 ns, so those three bits, (-lead) mod 8, go into the low bits of the shifted count, which are otherwise zero. This costs no adder, and it keeps the residual from reading one LSB low.
+
+The scheduler forms no multiples below 8A either, so the descriptor takes the bin's multiple as (bin + 8)A less 8A. The offset adds (bin + 8)A and subtracts 8A, and the residual adds 8A and subtracts (bin + 8)A. Both come to the same 45-bit values as with the bin's own multiple.
 
 PPS servo front end
 -------------------
@@ -88,6 +95,7 @@ Countdown placement compare                  43     Nine compares in parallel, u
 Addend multiples                             45     Changes only with ADDEND
 Lead multiplier accumulator                  45     Changes only with ADDEND and the latencies
 Lead round-up in the step sequence           45     Once per step or resynchronization
+Load placement, value plus 8A                43     Once per step, resynchronization or arm
 Descriptor and timestamp offsets             45     Once per launch or reference pulse
 Scheduler count less the step                34     Registered, once per step
 Spacing divider                              37     One compare and subtract per cycle for 28 cycles
@@ -107,6 +115,7 @@ The scheduler's grid index is a 48-bit increment. It is enabled from registers o
 Known limitations
 -----------------
 
+* The arm placement in cycle s + 9 and the descriptor offset use multiples of a later cycle than the value they go with. They are exact only while ADDEND is constant, which the control ensures while the scheduler is armed or arming. A bench that drives the scheduler alone must do the same.
 * A change of ADDEND during a step makes the step inaccurate. The control refuses ADDEND writes only while the scheduler is armed, so the rule for a step in progress is left to software.
 * The time base's hold of a servo step is tested by forcing its servo request port at the top level, not with a step made by the servo loop itself.
 * The units are exercised by the top-level timing tests, and by no unit testbench of their own.
