@@ -51,6 +51,9 @@ module jd_time_base (
   step_t request;
   step_t step_pending;
   logic busy;
+  logic [1:0] warmup_q;
+  logic primed;
+  logic blocked;
   logic x_preload;
   logic x_load;
   span_t x_value;
@@ -123,13 +126,26 @@ module jd_time_base (
     end
   end
 
+  // Keep steps out until the addend has reached the third delay register after reset
+  // A sequence that starts earlier would advance its prediction by 64 addends of 0.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      warmup_q <= '0;
+    end else if (!primed) begin
+      warmup_q <= warmup_q + 1'b1;
+    end
+  end
+
+  assign primed  = warmup_q == 2'd3;
+  assign blocked = busy || !primed;
+
   // Hold a servo request that cannot start at once
   // A software request wins a free cycle because the control holds it until it is taken, while
   // the servo sends its request for one cycle only.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       servo_held_q <= '0;
-    end else if (!busy && !sw_step_i.valid) begin
+    end else if (!blocked && !sw_step_i.valid) begin
       servo_held_q <= '0;
     end else if (!servo_held_q.valid && servo_step_i.valid) begin
       servo_held_q <= servo_step_i;
@@ -145,7 +161,7 @@ module jd_time_base (
                           || (addend3_q != addend_snap_q);
   assign addend_settled = (addend1_q == tb_regs_i.addend) && (addend2_q == addend1_q)
                           && (addend3_q == addend2_q);
-  assign start = !busy && (step_request || (resync_request && addend_settled));
+  assign start = !blocked && (step_request || (resync_request && addend_settled));
 
   always_comb begin
     step_pending = request;
@@ -421,7 +437,7 @@ module jd_time_base (
   };
 
   assign time_o = time_q;
-  assign step_busy_o = busy;
+  assign step_busy_o = blocked;
 
   // Invariants
   `JD_TB_ASSERT(a_ns_range, time_q.ns <= NsWidth'(NsMax))
@@ -436,6 +452,7 @@ module jd_time_base (
                 carry_q == (({1'b0, time_q.frac} + {1'b0, addend3_q.frac}) >= 33'h1_0000_0000))
   `JD_TB_ASSERT(a_step_notice, step_o.valid |-> busy)
   `JD_TB_ASSERT(a_servo_held_started, servo_held_q.valid ##1 !servo_held_q.valid |-> busy)
+  `JD_TB_ASSERT(a_primed_stays, primed |=> primed)
   `JD_TB_ASSERT(a_preloads_apart, !(x_preload && phase_preload))
   `JD_TB_ASSERT(a_x_value_held, x_preload |=> x_load && $stable(x_value))
   `JD_TB_ASSERT(a_phase_value_held, phase_preload |=> phase_load && $stable(phase_value))

@@ -41,6 +41,8 @@ r + 63      Time loaded, valid from cycle J = r + 64
 
 A servo request that cannot start at once, because the sequence is running or a software request has the cycle, is kept in a one-entry register and offered again in every cycle until it starts. The software request needs no such register, because the control keeps ``sw_step_i`` valid until the sequence starts, and STATUS.STEP_BUSY covers that wait.
 
+For the first three cycles after reset a 2-bit counter keeps ``step_busy_o`` at 1 and holds off any sequence. The addend reaches the third delay register only in R + 3, and a sequence started earlier would predict the run with an addend of 0 and load a time that lies behind the running one.
+
 Every add of the sequence runs on one 33-bit adder, one operation per cycle, and the sequence count selects its operands and the register that takes the sum. A subtraction adds the inverted operand with a carry-in of 1, so bit 32 of the sum is the borrow or the sign. The reduction subtracts the interval, shifted down by one bit each cycle, whenever bit 32 shows that it fits, so there is no divider. The 48-bit seconds add is split into two halves with the carry kept in bit 24 of the low half. The arithmetic takes 46 of the 63 cycles before the load, so sharing the adder costs the step no latency. Only the round-up of the output lead keeps an adder of its own, because the lead can change between two cycles of the sequence. The carry look-ahead of the counter is recomputed at the load from the loaded fraction and the addend of cycle J.
 
 Countdowns

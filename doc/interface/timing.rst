@@ -54,6 +54,8 @@ The time base takes a step request in a cycle r in which ``step_busy_o`` is 0, a
 * The control holds a software request on ``sw_step_i``, valid and with its fields unchanged, until the time base takes it. ``sw_step_i.valid`` therefore falls in cycle r + 1. A software request is taken before a servo request in the same cycle.
 * A servo request is valid for one cycle. When it finds ``step_busy_o`` at 1, or meets a software request in the same cycle, the time base holds it and takes it in the first cycle in which ``step_busy_o`` is 0 and no software request is present. One servo request is held at a time, and a servo request that arrives while one is held is ignored.
 
+``step_busy_o`` is also 1 in the first three cycles after reset, R to R + 2, while the addend passes through the time base's own delay registers. A request in those cycles waits as above and is taken in R + 3 at the earliest, together with the resynchronization that leaving reset starts.
+
 A request whose nanoseconds field has a magnitude of 10^9 or more is taken as a step of zero, so ``step_busy_o`` rises as below but ``step_o`` stays invalid and the time is not stepped. The step amount is Δ = sec·10^9 + ns + frac·2^-32 ns, with sec and ns signed and frac unsigned.
 
 =============================  ==============================================================
