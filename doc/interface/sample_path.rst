@@ -220,7 +220,7 @@ A pulse gets its increment at c_L - 1 or later, and at the latest at c_0 (see NC
 
    c_0 + 2b - 53 < c_N
 
-The downconverter outputs zero in both parts of both channels of every unsettled bin. With d = c_0 - c_N, bins 0 to floor((52 - d) / 2) are unsettled when d ≤ 52, and none is when d ≥ 53. So a launch outside a window, whose load comes at c_L - 1, leaves no bin unsettled when its window starts 53 cycles or more after c_L - 1 (a window offset of about 106 samples or more). At most bins 0 to 26 are unsettled, when the change comes at c_0 itself, which happens only for a pulse with the same ring index as the pulse before it (the first pulse after reset or arming). A load that returns to an earlier increment is a change too. After reset the increment is 0x3000_0000 and no change has happened.
+The downconverter outputs zero in both parts of both channels of every unsettled bin. With d = c_0 - c_N, bins 0 to floor((52 - d) / 2) are unsettled when d ≤ 52, and none is when d ≥ 53. So a launch outside a window, whose load comes at c_L - 1, leaves no bin unsettled when its window starts 53 cycles or more after c_L - 1 (a window offset of about 106 samples or more). At most bins 0 to 26 are unsettled, when the change comes at c_0 itself. That happens for a pulse whose window follows the previous window without a gap and for a pulse with the same ring index as the pulse before it (the first pulse after reset or arming). A load that returns to an earlier increment is a change too. After reset the increment is 0x3000_0000 and no change has happened.
 
 A pulse with unsettled bins has a changed increment, or follows a refused launch, so it is reinitialized and its own output is invalid. Its zero samples are stored in the records, so in the next pulse these bins have z = 0 and the demodulator reports them faded. Their output is the invalid code, their phase holds, they count in the trailer's faded field and in CNT_FADE, and every bin paired with one of them is invalid too. From the pulse after that on they are normal. Every other bin keeps its samples.
 
