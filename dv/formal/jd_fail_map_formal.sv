@@ -60,7 +60,7 @@ module jd_fail_map_formal (
       .answer_bit_o  (answer_bit)
   );
 
-  // Write side rules: BREADY registered from room, drops a few cycles apart
+  // Write side rules: BREADY registered from room, drops at least four cycles apart
   logic ready_q;
   logic [2:0] drop_gap_q;
   logic [IndexWidth-1:0] watch_q;

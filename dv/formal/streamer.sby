@@ -11,7 +11,9 @@ sanity_reads: expect fail
 sanity_writes: expect fail
 
 [engines]
-abc bmc3
+bounds: abc bmc3
+sanity_reads: smtbmc yices
+sanity_writes: smtbmc yices
 
 [script]
 bounds: read_slang -D FORMAL -U SYNTHESIS --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal.sv
