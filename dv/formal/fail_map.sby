@@ -14,9 +14,11 @@ map_queue: depth 8
 reach_set: mode bmc
 reach_set: depth 20
 reach_set: expect fail
+reach_set: vcd off
 reach_full: mode bmc
 reach_full: depth 20
 reach_full: expect fail
+reach_full: vcd off
 multiclock off
 
 [engines]

@@ -59,11 +59,11 @@ module jd_stream_formal (
   end
 
   // Return each bin's record 10 cycles after its request
-  rec_req_t delay_q[GaugeDelay];
-  rec_wr_t  wr;
+  rec_req_t [GaugeDelay-1:0] delay_q;
+  rec_wr_t wr;
   always_ff @(posedge clk_i) begin
-    delay_q[0] <= rst_n ? req : '0;
-    for (int i = 1; i < GaugeDelay; i++) delay_q[i] <= rst_n ? delay_q[i-1] : '0;
+    if (!rst_n) delay_q <= '0;
+    else delay_q <= {delay_q[GaugeDelay-2:0], req};
   end
   always_comb begin
     wr = '0;

@@ -20,7 +20,7 @@ if ! command -v sby > /dev/null; then
   exit 1
 fi
 
-# Name each task with its sby file, the longest first so that they share the cores well
+# Name each task with its sby file
 declare -A file_of=(
   [bounds]=streamer.sby
   [sanity_reads]=streamer.sby
@@ -47,8 +47,11 @@ declare -A known_issue=(
   [time_base_reset_step]="an out-of-range step request at reset exit sends the time back to 0"
   [time_base_ns_carry]="a step near 10^9 ns taken close to a rollover leaves the nanoseconds at 10^9 or more"
 )
-order=(bounds map_unit_prove time_base sanity_writes reach_step_back reach_rollover sanity_reads
-  map_unit reach_set reach_full)
+# Leave out the tasks that are run only by name: the unbounded pdr proofs (map_unit_prove,
+# time_base_prove) and the short-pulse streamer harness, which do not finish within the limit, and
+# time_base_ns_carry, whose counterexample takes about 17 minutes. The longest go first.
+order=(bounds time_base_late time_base sanity_writes time_base_reset_step reach_rollover sanity_reads
+  reach_step_back map_unit map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else

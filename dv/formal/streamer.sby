@@ -9,11 +9,11 @@ depth 100
 multiclock off
 sanity_reads: expect fail
 sanity_writes: expect fail
+sanity_reads: vcd off
+sanity_writes: vcd off
 
 [engines]
-bounds: abc bmc3
-sanity_reads: smtbmc yices
-sanity_writes: smtbmc yices
+abc bmc3
 
 [script]
 bounds: read_slang -D FORMAL -U SYNTHESIS --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal.sv

@@ -20,9 +20,11 @@ time_base_ns_carry: depth 140
 reach_step_back: mode bmc
 reach_step_back: depth 72
 reach_step_back: expect fail
+reach_step_back: vcd off
 reach_rollover: mode bmc
 reach_rollover: depth 72
 reach_rollover: expect fail
+reach_rollover: vcd off
 multiclock off
 
 [engines]
