@@ -146,13 +146,13 @@ Update queue
 
 The write side can resolve one attempt and report one drop in the same cycle. Both go into a four-entry queue, the resolution first and the drop second, and the sequencer applies them in queue order. A set after a clear of the same bit therefore wins, as the rules require, and an OKAY that is older than a failed write is applied before it. The queue is written directly from the write side's strobes, so an update is in the queue in the cycle after its event.
 
-The write side takes a B, or discards a burst, only while BREADY is high. BREADY is registered from ``count_next <= 2``, where count_next is the occupancy at the start of the next cycle, so a resolution always finds two free entries. A drop cannot wait, but drops are at least 64 cycles apart, so the queue cannot overflow.
+The write side takes a B, or discards a burst, only while BREADY is high. BREADY is registered from ``count_next <= 2``, where count_next is the occupancy at the start of the next cycle, so a resolution always finds two free entries. A drop cannot wait. The write side therefore starts a burst only when at least 31 records have arrived since the previous burst's first record (``since_first_q``), so drops are at least 32 cycles apart whatever its input, and 64 apart with the product's one record per bin slot. The queue needs them only 4 cycles apart. a_drop_spacing in the write side and in the map check the two spacings.
 
 ================  ================================================================================
 Bound             Reason
 ================  ================================================================================
 4 entries         With BREADY high, at most 2 entries plus one resolution and one drop in the
-                  cycle. With BREADY low, only a drop can enter, at least 64 cycles after the last
+                  cycle. With BREADY low, only a drop can enter, at least 32 cycles after the last
 ================  ================================================================================
 
 a_map_queue_bound checks the bound, and a_resolve_room checks that no resolution arrives without room.
@@ -182,18 +182,20 @@ The earliest request that can hit the slot is registered in t+3 (AR accepted in 
 Formal check
 ~~~~~~~~~~~~
 
-``dv/formal/fail_map.sby`` checks ``jd_stream_fail_map`` alone, at 256 bursts (4 words), with a model of the macro that keeps only those 4 words in flops. The harness drives drops at least 4 cycles apart, resolutions only while its registered BREADY is high, and lookups only while the map is idle. These are the write side's and read side's rules, with the drop spacing far shorter than the 64 cycles of the product. The burst indices use bits 0 to 3 of each word, and one watched index, chosen freely and held, is compared with a reference bit that follows the rules of a map in flops. The harness checks that every lookup is answered exactly 3 cycles later with its own slot and, for the watched index, with the reference bit of the lookup cycle. The map's own assertions (queue bound, room, progress within 3 cycles, one port user per cycle) are checked with it.
+``dv/formal/fail_map.sby`` checks ``jd_stream_fail_map`` alone, at 128 bursts (2 words of 64 bits, kept in flops by the RAM wrapper). The harness drives drops at least 4 cycles apart, resolutions only while its registered BREADY is high, and lookups only while the map is idle. These are the write side's and read side's rules. The burst indices use bits 0 to 3 of each word, and one watched index, chosen freely and held, is compared with a reference bit that follows the rules of a map in flops. The harness checks that every lookup is answered exactly 3 cycles later with its own slot and, for the watched index, with the reference bit of the lookup cycle. The map's own assertions (queue bound, room, one resolution per cycle, sequencer on a queued entry, progress within 3 cycles, drop spacing, lookups only while idle, one port user per cycle) are part of every task.
 
-=====================  ======  =========  ===================================================
-Task                   Depth   Engine     Result
-=====================  ======  =========  ===================================================
-``map_unit``           20      abc bmc3   pass, about 5 min on a loaded shared machine
-``map_unit_prove``     none    abc pdr    undecided, stopped after 25 min at frame 16
-``reach_set``          20      abc bmc3   fails at step 10 as intended
-``reach_full``         20      abc bmc3   fails at step 5 as intended
-=====================  ======  =========  ===================================================
+=====================  =========  ==============  ===================================================
+Task                   Depth      Engine          Checks
+=====================  =========  ==============  ===================================================
+``map_queue``          unbounded  smtbmc yices,   Answer timing and slot and the map's own assertions,
+                                  k-induction 8   queue bound included
+``map_unit``           20         abc bmc3        All of the above and the watched bit
+``reach_set``          20         abc bmc3        Fails as intended: the watched bit is looked up
+                                                  while set
+``reach_full``         20         abc bmc3        Fails as intended: BREADY drops
+=====================  =========  ==============  ===================================================
 
-``reach_set`` claims that the watched bit is never looked up while set, and ``reach_full`` that BREADY never drops, so each one shows that its case is reached within the depth. ``make formal`` runs ``map_unit`` and the two reach tasks. You run ``map_unit_prove`` by name, and it is not a result. The proof is bounded, so a fault that needs more than 20 cycles is not found. The time per step roughly doubles beyond step 15, so the depth is held at 20.
+``make formal`` runs all four, and the design model section gives their times. The watched bit is proved to depth 20 only. Its unbounded proof with abc pdr (``map_unit_prove``, run by name) was stopped undecided after about 7 minutes, and k-induction fails on it without invariants that tie the RAM and the queue to the reference bit.
 
 When the drop was queued ahead of a resolution of the same cycle (a planted fault applied to a copy of the map), ``map_unit`` failed at step 14 with a wrong answer for the watched bit.
 

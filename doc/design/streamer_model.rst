@@ -90,47 +90,58 @@ What the models leave out
 
 The models do not contain record data, addresses or the state base, so a change of state area is not modelled, only reinitialized pulses. The record pipeline has no drain or reset, keeps ENABLE high, answers each bin from one beat instead of half a beat, delivers the gauge record one slot after the request instead of 40 cycles, and has no issue rate limits. The message model does not carry which burst a beat belongs to. The outstanding bounds of 32 and the buffer sizes of the product are covered only by the testbench.
 
-Bounded proofs of the RTL
--------------------------
+Formal proofs of the RTL
+------------------------
 
-Two SymbiYosys harnesses in ``dv/formal`` drive ``jd_state_streamer`` alone, and a third drives the failed-write map alone (see the failed-write map in the state streamer design). ``make formal`` calls ``dv/formal/run.sh`` with an output folder and runs the tasks of the first and third harnesses. You run the tasks of the second harness by name, with ``bash dv/formal/run.sh FOLDER map reach_hit reach_map_stale``, because they do not finish on a shared machine (see the results below). The script runs two tasks at a time and fails when a task ends with any result other than the expected one, including an error, an undecided result or its time-out of 50 minutes. The properties are immediate assertions on auxiliary state in the harness, because the Yosys front end takes no implications or sequences.
+``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (450). It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
 
-The first harness (``streamer.sby``) sends one full-length pulse that is not reinitialized, one request every two cycles and the gauge record 40 cycles later. Its memory side is free except that it must follow AXI4 (R and B only for open transactions, held until accepted). It checks these properties:
+The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness. The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only.
 
-- Reads raised and not completed, and writes accepted and not answered, never exceed 32.
-- ARVALID and AWVALID are held with a stable payload until accepted.
-- Reads ascend in burst order and never start a burst whose first bin was asked for two or more cycles earlier.
-- Writes ascend in burst order and each is issued only after its last record.
-- ``rec_rsp_o`` is valid exactly 8 cycles after each request.
+Harnesses
+~~~~~~~~~
 
-The second harness (``streamer_map.sby``) is cut down so that a pulse ends and the next one reads within a short depth. It sends four pulses of one burst (32 bins), each with its own state base, pulse 0 reinitialized and pulses 1 to 3 not. A free input chooses when each pulse starts after the previous one ended. The gauge record follows its request by 10 cycles, which the specification allows because it only bounds the delay at 64. The map macro is replaced by a model that keeps its first four words in flops and asserts that no other word is addressed, which is enough for burst 0. The subordinate accepts every AR, AW and W at once. RVALID, BVALID, both responses (OKAY, EXOKAY, SLVERR, DECERR) and the tags of the records read are free, and the other record bits are zero. Because the pulses start one after another, the solver can place a request before, on or after the cycle of its R beat. It checks these properties:
+The streamer harness (``streamer.sby``, module ``jd_stream_formal``) builds the streamer with 4 prefetch slots, a write buffer of 2 bursts, at most 4 writes outstanding and the failed-write map in 64 words of flops. Bursts keep their product size of 16 beats and 32 records. It sends one full-length pulse that is not reinitialized, one request every two cycles and the gauge record 10 cycles later, which the specification allows. The memory side is free except that it follows AXI4: R and B only for open transactions, each held with its response until accepted. Read data is zero, because no property of this harness reads it. The harness checks these properties, and with them every one-expression assertion of the streamer's RTL:
 
-- No read is issued for the reinitialized pulse, and reads ascend pulse by pulse.
-- A read for pulse n is raised only after the B of every write of pulses 0 to n-1 was accepted in an earlier cycle (read-after-write interlock).
-- A read is never raised two or more cycles after the request for its first bin.
-- Every response has the status that the rule table of the specification gives, from the AR cycle, the R beat cycle and response, the record tag and the failed-write bit sampled at the AR. An R beat accepted in the cycle of the request counts as arrived. The harness sets its copy of the failed-write bit on an error response and clears it on OKAY, which is the whole rule when no attempt is dropped. HIT and STALE carry the tag read, and every other status carries a zero record.
+- Reads raised and not completed never exceed the 4 slots, and writes accepted and not answered never exceed 4 (32 each in the product, checked there by ``a_read_bound`` and ``a_write_bound``).
+- ARVALID and AWVALID are held with a stable payload until accepted (``a_ar_stable``, ``a_aw_stable``).
+- Reads ascend in burst order and never start a burst whose first bin was asked for two or more cycles earlier (``a_read_order``, ``a_read_ahead``).
+- Writes ascend in burst order and each is issued only after its last record (``a_write_order``, ``a_write_complete``).
+- ``rec_rsp_o`` is valid exactly 8 cycles after each request, whatever the memory does (``a_rsp_latency``).
+- Drops reach the failed-write map at least 32 cycles apart (``a_drop_spacing``), and the map's queue never overflows (``a_map_queue_bound``).
+
+The map harness (``fail_map.sby``) is described in the failed-write map part of the state streamer design. The time base harness (``time_base.sby``, module ``jd_time_base_formal``) drives ``jd_time_base`` on its ports at the product addend (1 ns + 0xE000_0000 in 2^-32 ns) and a REF_INTERVAL of 1,000 ns. Servo step requests are free in every cycle, and software requests are held until taken, as the control holds them. It checks that the nanoseconds stay below 10^9 and that the time never decreases, except in the cycle that ``step_o`` names seven cycles ahead and at the wrap of the seconds. The same two properties run in simulation as ``a_tb_ns_range`` and ``a_tb_forward`` in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``.
 
 Results
 ~~~~~~~
 
-=====================  ======  ========  ======================================  ==============
-Task                   Depth   Engine    Result                                  Time
-=====================  ======  ========  ======================================  ==============
-``bounds``             120     yices     pass                                    about 24 min
-``sanity_reads``       120     yices     fails at step 51 as intended
-``sanity_writes``      120     yices     fails at step 110 as intended
-``map``                112     bitwuzla  undecided, stopped at step 83           21 min
-``reach_hit``          112     bitwuzla  undecided, solver killed at step 82     20 min
-``reach_map_stale``    112     bitwuzla  not run
-=====================  ======  ========  ======================================  ==============
+The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of about 27, which took 285 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
 
-The first three rows are from ``make formal`` on the design with the failed-write map in flops. On the current design, with the map in a RAM, ``bounds`` was run once on a heavily loaded shared machine and reached the script's 50-minute limit while checking step 87, with no assertion failed in steps 0 to 86, so it is undecided there. The last three are from ``dv/formal/run.sh`` with the tasks named. The ``reach`` tasks hold a deliberately false assertion each, so they would show that the depth reaches the case. ``reach_hit`` claims that no response is HIT, which can first fail when pulse 1 reads its burst after the B of pulse 0 and hits. ``reach_map_stale`` claims that no response is STALE with a matching tag, which can fail when pulse 0's write ends with an error response and pulse 1's bins are STALE through the map bit alone.
+========================  ===========================  ==========  ==================================  ==========
+Task                      Engine                       Depth       Result                              Time
+========================  ===========================  ==========  ==================================  ==========
+``bounds``                abc bmc3                     100         pass                                255 s
+``sanity_reads``          abc bmc3                     100         fails at step 21 as intended        34 s
+``sanity_writes``         abc bmc3                     100         fails at step 80 as intended        100 s
+``map_queue``             smtbmc yices, k-induction    unbounded   pass                                3 s
+``map_unit``              abc bmc3                     20          pass                                17 s
+``reach_set``             abc bmc3                     20          fails as intended                   3 s
+``reach_full``            abc bmc3                     20          fails as intended                   3 s
+``time_base``             abc bmc3                     72          pass                                33 s
+``time_base_late``        abc bmc3                     140         pass                                41 s
+``reach_step_back``       abc bmc3                     72          fails as intended                   23 s
+``reach_rollover``        abc bmc3                     72          fails as intended                   25 s
+``time_base_reset_step``  abc bmc3                     80          fails, a known issue (XFAIL)        31 s
+========================  ===========================  ==========  ==================================  ==========
 
-The second harness is therefore not a result yet. In ``reach_hit`` the solver was killed by the operating system for lack of memory at about 8.8 GB, and ``map`` was stopped at the same size to protect other jobs on the machine. No assertion failed in steps 0 to 82 of ``map``. By the estimate of the harness timing the first read of pulse 1 can be raised at about step 96 and its first response appears at about step 105, so within step 82 only the interlock's waiting side was checked (no read raised before the B), and neither a HIT nor the map bit was reached.
+The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, a backward step and a nanosecond rollover in the time base.
+
+``time_base`` lets every request through from the first cycle after reset, so it covers a step that st33 s
+
+These tasks are run only by name: ``map_unit_prove`` (abc pdr on the watched bit) was stopped undecided after about 7 minutes at frame 20, ``time_base_prove`` (abc pdr) was stopped undecided at a 600 s limit, and the short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both proofs are bounded, so a fault that needs more cycles than the depth is not found. The unbounded proofs with stated latency bounds are not written. The first harness raises only a few reads and one write within its depth, so the outstanding bounds of 32 hold trivially, and it does not exercise the interlock or the map. Even at its full depth, the second harness would reach the interlock and the map for burst 0 of pulse 1 only. It keeps ENABLE high, so no attempt is dropped or discarded, and the superseded-write rule, the drain and the write-buffer limit of 16 are not reached. Its subordinate never stalls AR, AW or W, and only the record tags carry data. These cases are exercised only in simulation, by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
+Every streamer and time base proof is bounded, so a fault that needs more cycles than the depth is not found. At depth 100 the streamer harness covers the reads of one pulse and the first burst's write up to its B, and its outstanding bounds of 4 are asserted but hardly approached. The second property set of the architecture, exactly once under stated bounds on read latency and write-stall runs, is not written. The short-pulse harness, which checks order over four pulses, every response status, the read-after-write interlock and the map bit, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
 
-The time per step grows with the depth, to about half a minute per step beyond step 80. A harness that reaches the B of the first write cannot be much shorter, because that write needs all 32 records of a burst (64 cycles of requests) before its W beats. Yices and bitwuzla took about the same time (50 s) for the first 13 steps of an earlier form of this harness, with fixed response timing. Bitwuzla stopped once on an internal assertion with an earlier form of this harness, in which AR, AW and W readiness were free as well. Such a stop ends the task with an error, which the script counts as a failure. abc bmc3 was tried and dropped, because its bit-level model used about 3 GB by step 50 and was still growing. abc pdr was not tried.
+The time base harness holds the registers at the product addend, a REF_INTERVAL of 1,000 ns and a SER_LATENCY of 0, so changes of ADDEND, REF_INTERVAL or SER_LATENCY and the resynchronizations they start are not covered, and neither are the reference phase and the output PPS. The failed-write map's queue bound is unbounded, and its watched bit is proved to depth 20 only.

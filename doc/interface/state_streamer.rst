@@ -86,6 +86,8 @@ The gauge filter sends one new record per bin on ``rec_wr_i``, at most 64 cycles
 
 At the burst's first record the attempt is dropped when ``enable_i`` is low or when 16 bursts already hold buffer space. A dropped burst is never written, and none of its records is kept.
 
+A record of bin 32k starts an attempt only when at least 31 records have arrived on ``rec_wr_i`` since the record that started the previous attempt, or when it is the first record after reset. The bin stream conventions always meet this rule, because bursts arrive whole. A record that breaks it is taken as a record of the burst being collected, or discarded when no burst is being collected. As a result, drops reach the failed-write map at least 32 cycles apart whatever arrives on ``rec_wr_i``, and the map's update queue (four entries, which need drops at least 4 cycles apart) never overflows, also when every burst of a pulse is dropped.
+
 An accepted burst is issued on AW after its last record has been collected. AWs are issued in the order of the attempts. The W beats of each burst follow in the same order, 16 beats with WLAST on the sixteenth. WVALID for a burst can rise from the cycle after its AWVALID rises, and it never waits for AWREADY, so a subordinate that takes W data before the address cannot deadlock the port. At most 32 writes are outstanding, counted from the AW handshake to the B handshake. ``bready`` is high out of reset and is lowered while the failed-write map has more than two updates waiting, which happens only when B responses, discards and drops come within a few cycles of each other, and lasts a few cycles.
 
 Failed-write map
