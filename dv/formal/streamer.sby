@@ -9,6 +9,8 @@ depth 100
 multiclock off
 sanity_reads: expect fail
 sanity_writes: expect fail
+sanity_reads: vcd off
+sanity_writes: vcd off
 
 [engines]
 abc bmc3
