@@ -40,8 +40,11 @@ function automatic logic [31:0] refusal(logic [11:0] addr, logic [2:0] reasons);
   return {4'h0, addr, 13'h0, reasons};
 endfunction
 
+int refusal_checks = 0;
+
 task automatic expect_refusal(logic [31:0] expected, string what);
   logic [31:0] value;
+  refusal_checks++;
   rd(RegWriteRefusal, value);
   check(value == expected, $sformatf("%s: WRITE_REFUSAL 0x%08h, expected 0x%08h", what, value, expected));
 endtask
@@ -224,6 +227,7 @@ task automatic test_loop_write_rules();
   foreach (loop_regs[i]) rd(loop_regs[i], old_values[i]);
 
   // Loop on: every rate write and a sub-second step refused
+  $display("[%0d] writes with LOOP_EN set", cycle);
   wr(RegServoCtrl, 1);
   foreach (loop_regs[i]) refused_write(loop_regs[i], new_values[i], ReasonLoop, "loop on");
   set_step(0, 32'h1);
@@ -259,6 +263,7 @@ task automatic test_loop_write_rules();
   check(value == 200_000, $sformatf("REF_INTERVAL reads %0d", value));
 
   // Loop off: every write taken, with the time base idle before each addend write
+  $display("[%0d] writes with LOOP_EN clear", cycle);
   wr(RegServoCtrl, 0);
   expect_refusal(refusal(RegRefInterval, ReasonLoop), "loop off");
   foreach (loop_regs[i]) begin
@@ -273,6 +278,7 @@ task automatic test_loop_write_rules();
   calibrate();
 
   // A step in progress refuses the addend, not the latencies
+  $display("[%0d] writes during a step and a resynchronization", cycle);
   set_step(1_000, 0);
   apb_pair(1, RegCmd, 32'h8, 1, RegLoopAddendNs, 2, rdata1, rdata2, err1, err2, access);
   check(!err1 && err2, $sformatf("CMD.STEP then ADDEND_NS: errors %0d and %0d, expected 0 and 1", err1, err2));
@@ -302,6 +308,7 @@ task automatic test_loop_write_rules();
   wait_cycles(200);
 
   // With the loop on a step in progress adds its bit where it applies
+  $display("[%0d] steps during a step with LOOP_EN set", cycle);
   set_step(0, 0);
   wr(RegServoCtrl, 1);
   apb_pair(1, RegCmd, 32'h8, 1, RegCmd, 32'h8, rdata1, rdata2, err1, err2, access);
@@ -319,6 +326,7 @@ task automatic test_loop_write_rules();
   calibrate();
 
   // Armed: latencies and addend refused, REF_INTERVAL taken
+  $display("[%0d] writes with the scheduler armed", cycle);
   wr(RegSerLatency, ser_latency);
   set_config(10_000, 0, 32, 60, 32'h0010_0000);
   wr(RegCtrl, 1);
@@ -348,6 +356,7 @@ task automatic test_loop_write_rules();
   wr(RegServoCtrl, 0);
   wr(RegCmd, 32'h4);
   wr(RegCtrl, 0);
+  $display("[%0d] %0d WRITE_REFUSAL readings checked", cycle, refusal_checks);
 endtask
 
 // Reference lost, back for one edge and lost again before the pair: the second loss counts as the first

@@ -1135,6 +1135,9 @@ task automatic test_armed_latency();
     end
     trace_time = 0;
     time_trace.delete();
+
+    // Restore the addend once the resynchronization is over, because it refuses addend writes
+    wait_cycles(100);
     wr(RegAddendFrac, 32'hE000_0000);
     wait_cycles(200);
     calibrate();
