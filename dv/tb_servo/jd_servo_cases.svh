@@ -1,6 +1,6 @@
-// Servo bench cases: DAC queue, register corners, window edges, held and whole-second steps, windup
+// Servo bench corner cases
 
-    // Wait to the falling edge of a cycle, so that a value driven next is sampled in that cycle
+    // Wait to the falling edge of a cycle, so that a value driven then is sampled in that cycle
     task wait_until_cycle(longint target);
       if (target - bus.cycle > 8) wait_cycles(target - bus.cycle - 4);
       while (bus.cycle < target) @(negedge bus.clk);
@@ -174,7 +174,7 @@
       return model.error_tu(model.time_at(c) + jd_servo_model::tu_t'(b - 8 * c) * (model.addend >>> 3));
     endfunction
 
-    // Move nominal edge k so that its timestamp has an exact error; needs whole bins and a tuning that stays
+    // Move nominal edge k so that its timestamp has an exact error, on whole bins and an unchanging tuning
     task place_edge_error(int k, jd_servo_model::tu_t target);
       jd_servo_model::tu_t bin = model.addend >>> 3;
       longint b = longint'($ceil(plant.vcxo.pos_at(plant.ref_pps.nominal(k))));
@@ -451,7 +451,7 @@
       return worst;
     endfunction
 
-    // The reference returns for one edge and is lost again frames_before the acquisition pair is complete
+    // The reference returns for one edge and is lost again before the acquisition pair is complete
     task test_second_loss();
       bit ok;
       int k;

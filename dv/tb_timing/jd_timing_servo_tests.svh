@@ -1,4 +1,4 @@
-// Servo loop, write refusal and window tests at the top level
+// Servo loop and write refusal tests
 
 localparam logic [11:0] RegId = 12'h000;
 localparam logic [11:0] RegWriteRefusal = 12'h028;
