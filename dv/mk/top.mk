@@ -85,7 +85,7 @@ top_reset_early_access_BUILD := top
 top_reset_early_access_ARGS := +seed=20 +test=reset_early_access +max_cycles=100000
 
 # Servo lock through the closed-loop plant at 1 ms with traces flowing, from both ends of the offset range,
-# and the time error over the 20 intervals after lock
+# and the time error over the 20 intervals after lock (about 1.7e7 cycles each, the longest runs of make test)
 RUNS += top_servo_lock_max
 top_servo_lock_max_BUILD := top
 top_servo_lock_max_TIMEOUT := 3600
@@ -96,7 +96,7 @@ top_servo_lock_min_BUILD := top
 top_servo_lock_min_TIMEOUT := 3600
 top_servo_lock_min_ARGS := +seed=62 +test=servo_lock +offset=min +window=20 +ref_interval=1000000 +max_cycles=30000000
 
-# The same over 200 intervals (about 1.3e8 cycles each): run by name, not part of make test
+# The same over 200 intervals (about 1.1e8 cycles each, over an hour): run by name, not part of make test
 top_servo_lock_max_long_BUILD := top
 top_servo_lock_max_long_TIMEOUT := 36000
 top_servo_lock_max_long_ARGS := +seed=63 +test=servo_lock +offset=max +window=200 +ref_interval=1000000 +max_cycles=130000000
