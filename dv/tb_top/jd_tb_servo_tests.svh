@@ -305,7 +305,8 @@
       if (!$value$plusargs("period=%d", cfg.period_ns)) cfg.period_ns = 16000;
       if (!$value$plusargs("win_length=%d", cfg.win_length)) cfg.win_length = 1024;
 
-      // Send zero converter codes unless full scale is asked for, because the sample path then runs faster
+      // Send zero converter codes unless full scale is asked for, because only headers are checked and the
+      // synthesizer costs time
       if (fullscale) begin
         env.synth.gate_bins = cfg.gate_bins;
         env.synth.fiber_bins = fiber_of_bin(cfg, cfg.win_length) + 1024;
