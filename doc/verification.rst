@@ -114,6 +114,36 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - Reset in mid-traffic with a selection on and the partners reset too, and an APB access set up in the first cycle after reset.
    * - ``win_overlap``, ``win_pending``, ``nco_retune_off0``, ``nco_retune_off2``
      - A launch whose window would overlap the previous one, refused and counted, and an NCO increment change with the window at the smallest offsets, with the head bins flagged.
+   * - ``top_rand_draws``
+     - Draws of every constrained-random class, 50 of each pulse set and profile, with each APPLY check broken in turn, each checked against the rules by a function written apart from the constraints. Every legal and illegal pulse set is armed, and APPLY_STATUS must give exactly the reasons that the rules give. The run fails when a corner of interest was never drawn.
+   * - ``top_random_geom``
+     - Random period, window, selection and filter settings at every pulse boundary within the testbench's scene bounds, random memory and host profiles per pulse, one illegal set refused, with every trace scoreboarded.
+   * - ``top_random_mem``
+     - A memory profile drawn at every pulse boundary, with latency bursts beyond the specified latency and beyond the prefetch look-ahead and read and write error responses: every trace scoreboarded with each bin's streamer status taken from the written records, and CNT_RERR and CNT_BERR against the memory's error responses.
+   * - ``top_random_pps``
+     - A drawn list of reference faults (missing, doubled, glitched, early or late outside the window, loss and return) with random gaps while the servo is locked at 100 us. Every servo counter must rise by the count that the fault list gives.
+
+Constrained-random classes
+--------------------------
+
+The random runs draw their stimulus from classes with ``rand`` fields and constraints, once per pulse or per scenario, seeded from the run's ``+seed``. Per-sample noise still comes from the environment's own xorshift generator. Verilator solves the constraints through the Z3 solver, which must be on the PATH. After every draw an independent function checks the result against the rules, and a failed ``randomize()`` or a broken rule fails the test. Each run prints how many objects of each class it drew and how often each corner came up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Class
+     - Fields and rules
+   * - ``jd_rand_pulse_cfg``
+     - Period, round trip, window offset and length, gauge, high-pass k, output mode, averaging, output shift, trace start, count and stride, gate width. The constraints state the APPLY checks of the register map. With ``set_illegal`` it breaks exactly one chosen check for rejection tests, and ``jd_apply_rules`` gives the reason bits that the block must report.
+   * - ``jd_rand_mem_profile``
+     - Read latency range up to 1.5 us, write-response latency, write-stall share up to 30 %, latency bursts beyond the specified latency and beyond the prefetch look-ahead, read and write error responses.
+   * - ``jd_rand_host_profile``
+     - TREADY duty from 30 %, stall runs inside a trace and stalls across one or two traces.
+   * - ``jd_rand_pps_scenario``, ``jd_rand_pps_fault``
+     - Three or four reference faults with their gaps in intervals: missing edges, at most one loss of LOSS_COUNT to LOSS_COUNT + 2 edges and the return, a doubled edge inside the acceptance window, a glitch shorter than GLITCH_MIN, an edge early or late outside the window.
+   * - ``jd_rand_scene``, ``jd_rand_tone``
+     - One to four strain tones with bin, amplitude, frequency and phase, the share of a common polarized scatterer with its angle and phase, and the scatterer density.
 
 Protocol models and formal
 --------------------------

@@ -18,7 +18,14 @@ class jd_rand_host_profile;
   // Pick the corners through a free variable, because a weighted bucket that meets another constraint fails the draw
   rand bit [2:0] duty_pick;
 
-  constraint c_kind {kind <= HostStallAcross;}
+  constraint c_kind {
+    kind dist {
+      HostFree := 2,
+      HostDuty := 3,
+      HostStallIn := 2,
+      HostStallAcross := 1
+    };
+  }
 
   constraint c_duty {
     duty_pick dist {

@@ -35,9 +35,21 @@ class jd_rand_mem_profile;
   // Set to keep every draw inside the throughput target
   bit in_spec_only;
 
+  // Weight the kinds through a free pick, because a weighted bucket that meets in_spec_only fails the draw
+  rand bit [1:0] kind_pick;
+
   constraint c_kind {
-    kind <= MemErrors;
+    kind_pick dist {
+      0 := 2,
+      1 := 1,
+      2 := 1,
+      3 := 0
+    };
     in_spec_only -> kind == MemInSpec;
+    (!in_spec_only && kind_pick == 0) -> kind == MemInSpec;
+    (!in_spec_only && kind_pick == 1) -> kind == MemBursts;
+    (!in_spec_only && kind_pick == 2) -> kind == MemErrors;
+    kind <= MemErrors;
   }
 
   constraint c_latency {

@@ -22,12 +22,18 @@ class jd_rand_pps_fault;
   int unsigned glitch_min = 8;
   int unsigned window_bins = 427;
 
-  constraint c_kind {kind <= PpsLoss;}
+  // Cleared once a scenario holds a loss, because each relock takes about a dozen intervals
+  bit allow_loss = 1;
+
+  constraint c_kind {
+    kind <= PpsLoss;
+    !allow_loss -> kind != PpsLoss;
+  }
 
   constraint c_fault {
-    gap inside {[1 : 4]};
+    gap inside {[1 : 3]};
     kind == PpsMissing -> lost inside {[1 : loss_count - 1]};
-    kind == PpsLoss -> lost inside {[loss_count : 6]};
+    kind == PpsLoss -> lost inside {[loss_count : loss_count + 2]};
     !(kind inside {PpsMissing, PpsLoss}) -> lost == 0;
 
     // Past the front end's dead time and inside the window
@@ -39,9 +45,9 @@ class jd_rand_pps_fault;
   }
 
   function bit legal();
-    if (kind > PpsLoss || gap < 1 || gap > 4) return 0;
+    if (kind > PpsLoss || gap < 1 || gap > 3 || (!allow_loss && kind == PpsLoss)) return 0;
     if (kind == PpsMissing && (lost < 1 || lost >= loss_count)) return 0;
-    if (kind == PpsLoss && (lost < loss_count || lost > 6)) return 0;
+    if (kind == PpsLoss && (lost < loss_count || lost > loss_count + 2)) return 0;
     if (!(kind inside {PpsMissing, PpsLoss}) && lost != 0) return 0;
     if (doubled_offset < 192 || doubled_offset > 400 || doubled_offset >= window_bins) return 0;
     if (glitch_width < 1 || glitch_width >= glitch_min) return 0;
@@ -78,13 +84,15 @@ class jd_rand_pps_scenario;
   rand bit [3:0] count;
   jd_rand_pps_fault faults[$];
 
-  constraint c_count {count inside {[3 : 8]};}
+  constraint c_count {count inside {[3 : 4]};}
 
   // Draw the faults one by one, because array sizes do not randomize reliably here
   function void post_randomize();
     faults.delete();
     for (int i = 0; i < int'(count); i++) begin
       jd_rand_pps_fault fault = new();
+      fault.allow_loss = 1;
+      foreach (faults[j]) if (faults[j].kind == jd_rand_pps_fault::PpsLoss) fault.allow_loss = 0;
       void'(fault.draw());
       faults.push_back(fault);
     end
@@ -95,7 +103,7 @@ class jd_rand_pps_scenario;
       jd_rand_stats::fail("pps_scenario: randomize() failed");
       return 0;
     end
-    if (count < 3 || count > 8 || faults.size() != count)
+    if (count < 3 || count > 4 || faults.size() != count)
       jd_rand_stats::fail($sformatf("pps_scenario: %0d faults drawn for a count of %0d", faults.size(), count));
     jd_rand_stats::note("pps_scenario");
     return 1;

@@ -91,6 +91,11 @@
         failures += env.sink.errors;
         $display("stream parser: %0d errors", env.sink.errors);
       end
+      if (jd_rand_stats::counts.size() != 0) jd_rand_stats::report();
+      if (jd_rand_stats::failures != 0) begin
+        failures += jd_rand_stats::failures;
+        $display("random draws: %0d failed draws or rule checks", jd_rand_stats::failures);
+      end
       $display("cycles %0d, AXI reads %0d writes %0d, peak outstanding %0d/%0d, traces %0d", env.cycle,
                env.mem.rd_bursts, env.mem.wr_bursts, env.mem.peak_rd_outstanding,
                env.mem.peak_wr_outstanding, env.sink.traces.size());
@@ -126,6 +131,12 @@
       reg_write(RegTraceCount, cfg.sel_count());
       reg_write(RegTraceStride, cfg.trace_stride);
       reg_write(RegGateBins, cfg.gate_bins);
+    endtask
+
+    // Write a shadow set as drawn, including a trace count of 0
+    task write_shadow_raw(jd_pulse_cfg cfg);
+      write_shadow(cfg);
+      if (cfg.trace_count == 0) reg_write(RegTraceCount, 32'h0);
     endtask
 
     // Tell the block the latencies of the external timing parts

@@ -763,61 +763,90 @@
       check_pulses(cfg_of, pulses, 0, 0);
     endtask
 
-    // Draw a configuration of filter, output and selection for a fixed window
-    function jd_pulse_cfg random_cfg(jd_rng rng, jd_pulse_cfg base);
-      jd_pulse_cfg cfg = base.copy();
-      int unsigned strides[8] = '{1, 1, 2, 3, 4, 8, 16, 37};
-      int unsigned last_count;
-      cfg.gauge = rng.chance(0.2) ? 256 : 1 + rng.below(64);
-      cfg.hp_k = rng.chance(0.4) ? 0 : 4 + rng.below(13);
-      cfg.out_mode = rng.below(3);
-      cfg.avg_log2 = rng.below(5);
-      cfg.out_shift = cfg.out_mode == 2 ? rng.below(4) : 6 + rng.below(8);
-      cfg.trace_stride = strides[rng.below(8)];
-      cfg.trace_start = rng.below(cfg.win_length / 2);
-      last_count = (cfg.win_length - 1 - cfg.trace_start) / cfg.trace_stride + 1;
-      cfg.trace_count = rng.chance(0.2) ? last_count : 1 + rng.below(last_count);
-      return cfg;
-    endfunction
+    // Refuse a drawn illegal set at the next launch and check its reason bits against the rules
+    task apply_refused(jd_rand_pulse_cfg draw, jd_pulse_cfg base);
+      jd_pulse_cfg bad;
+      logic [31:0] status;
+      int unsigned reasons;
+      if (!draw.draw(base, bad)) return;
+      reasons = jd_apply_rules::reasons(bad);
+      write_shadow_raw(bad);
+      reg_write(RegCmd, 32'h1 << CmdApply);
+      reg_poll(RegStatus, 32'h1 << StatusApplyPending, 0, 40_000, "APPLY capture");
+      reg_read(RegApplyStatus, status);
+      $display("[%0d] illegal set breaking %s: APPLY_STATUS 0x%08h, reasons %04b expected: %s", env.cycle,
+               draw.broken.name(), status, reasons, draw.describe());
+      check(!status[0] && status[1] && status[7:4] == 4'(reasons),
+            $sformatf("APPLY of a set breaking %s: APPLY_STATUS 0x%08h, expected reasons %04b", draw.broken.name(),
+                      status, reasons));
+    endtask
 
-    // New random filter, output and selection at every pulse boundary, one selection refused
-    task test_random_cfg();
+    // New random filter, output and selection at every pulse boundary, and with geometry also period and window,
+    // host and memory profiles per pulse, one illegal set refused
+    task test_random_cfg(bit geometry);
       jd_pulse_cfg cfg = base_cfg();
+      jd_pulse_cfg widest;
+      longint t0_sec, t0_ns;
       jd_pulse_cfg cfg_of[$];
-      jd_rng rng = new(seed + 17);
-      jd_synth::tone_t tone;
+      jd_rand_pulse_cfg draw = new();
+      jd_rand_pulse_cfg illegal = new();
+      jd_rand_mem_profile memory = new();
+      jd_rand_host_profile host = new();
+      jd_rand_scene scene = new();
       int unsigned pulses = 14;
       int unsigned refused_at = 7;
-      logic [31:0] status;
-      tone.position = fiber_of_bin(cfg, 300);
-      tone.amplitude = 0.7;
-      tone.cycles_per_pulse = 0.09;
-      tone.phase = 0.5;
-      env.synth.tones.push_back(tone);
-      cfg = random_cfg(rng, cfg);
-      start_run(cfg, 1.0);
+      int unsigned received, launched, lost = 0;
+      logic [31:0] count;
+
+      // Seed the process generator from the run's seed as well, because new objects take their seeds from it
+      void'($urandom(seed));
+      draw.srandom(seed + 17);
+      illegal.srandom(seed + 19);
+      memory.srandom(seed + 23);
+      memory.in_spec_only = 1;
+      host.srandom(seed + 29);
+      scene.srandom(seed + 31);
+      if (geometry) draw.hold_gate(cfg.gate_bins);
+      else draw.hold_geometry(cfg);
+      illegal.set_illegal(1);
+      scene.max_bin = cfg.win_length - 1;
+      void'(scene.draw());
+      scene.apply(env.synth, int'(fiber_of_bin(cfg, 0)));
+      $display("scene: %s", scene.describe());
+      if (!draw.draw(cfg, cfg)) return;
+      if (!geometry) begin
+        start_run(cfg, 1.0);
+      end else begin
+        // Build the fiber and the state area for the widest window that a draw can give
+        widest = cfg.copy();
+        widest.win_offset = draw.scene_max_offset;
+        widest.win_length = draw.scene_max_length;
+        setup_scene(widest, 1.0);
+        reset_block(8);
+        load_coefficients(0, cfg.gate_bins, 1400.0 * 16.0 / real'(cfg.gate_bins));
+        write_latencies();
+        write_shadow(cfg);
+        enable_and_arm(20000, t0_sec, t0_ns);
+        $display("[%0d] pulses 0 and 1: %s", env.cycle, cfg.describe());
+      end
       cfg_of.push_back(cfg);
       cfg_of.push_back(cfg);
       for (int k = 0; k + 2 < int'(pulses); k++) begin
-        jd_pulse_cfg next = random_cfg(rng, cfg);
+        jd_pulse_cfg next;
         wait_launch(k);
 
-        // Refuse one set whose selection reaches past the window, and keep the one in force
+        // Keep the memory inside the throughput target, because this test expects no streamer-invalidated bin
+        if (memory.draw()) memory.apply(env.mem, env.cycle, cfg.state_base);
+        if (host.draw()) host.apply(env.sink, env.cycle, 64'(cfg.period_ns) * 8 / 15);
+        $display("[%0d] pulse %0d: memory %s, host %s", env.cycle, k, memory.describe(), host.describe());
+
+        // Refuse one illegal set, and keep the one in force
         if (k + 2 == int'(refused_at)) begin
-          next.trace_start = cfg.win_length - 8;
-          next.trace_stride = 3;
-          next.trace_count = 4;
-          write_shadow(next);
-          reg_write(RegCmd, 32'h1 << CmdApply);
-          reg_poll(RegStatus, 32'h1 << StatusApplyPending, 0, 40_000, "APPLY capture");
-          reg_read(RegApplyStatus, status);
-          check(!status[0] && status[1] && status[6],
-                $sformatf("APPLY of a selection past the window: APPLY_STATUS 0x%08h", status));
-          $display("[%0d] pulse %0d: selection %0d + %0d * %0d refused, keeping %s", env.cycle, k + 2,
-                   next.trace_start, next.trace_count, next.trace_stride, cfg.describe());
+          apply_refused(illegal, cfg);
           cfg_of.push_back(cfg);
           continue;
         end
+        if (!draw.draw(cfg, next)) return;
         apply_after(k, next);
         $display("[%0d] pulse %0d: %s", env.cycle, k + 2, next.describe());
         check(env.launch_pin.rises.size() <= arm_launch + k + 2,
@@ -826,10 +855,165 @@
         cfg_of.push_back(next);
         cfg = next;
       end
-      wait_traces(arm_trace + pulses, 64'(pulses + 3) * 8600);
+
+      // Wait for launches rather than traces, because a host stall can skip a trace
+      wait_launch(pulses - 1);
+      env.sink.ready_prob = 1.0;
       wait_window_end(cfg);
       drain();
-      check_pulses(cfg_of, pulses, 0, 0);
+      received = env.sink.traces.size() - arm_trace;
+      launched = env.launch_pin.rises.size() - arm_launch;
+      for (int i = int'(arm_trace); i < env.sink.traces.size(); i++) lost += env.sink.traces[i].host_lost;
+      $display("[%0d] traces received %0d of %0d launches, samples lost to the host %0d", env.cycle, received,
+               launched, lost);
+      reg_read(RegCntHostLost, count);
+      check(count == lost, $sformatf("CNT_HOST_LOST %0d, trailers %0d", count, lost));
+      reg_read(RegCntTraceSkipped, count);
+      check(count + received == launched, $sformatf("CNT_TRACE_SKIPPED %0d with %0d of %0d traces", count, received,
+                                                    launched));
+      check(received >= pulses / 2, $sformatf("only %0d traces of %0d pulses to score", received, pulses));
+      check_pulses(cfg_of, launched, 0, 0);
+    endtask
+
+    // Memory profiles drawn per pulse with latency bursts and error responses, streamer status taken from the records
+    task test_random_mem();
+      jd_pulse_cfg cfg = base_cfg();
+      jd_pulse_cfg cfg_of[$];
+      jd_rand_mem_profile memory = new();
+      int unsigned pulses = 10;
+      int unsigned launched;
+      longint unsigned invalid = 0;
+
+      // Seed the process generator from the run's seed as well, because new objects take their seeds from it
+      void'($urandom(seed));
+      memory.srandom(seed + 43);
+      cfg.win_length = 2048;
+      memory.window_bursts = cfg.win_length / 32;
+      start_run(cfg, 1.0);
+      for (int k = 1; k + 1 < int'(pulses); k++) begin
+        wait_launch(k);
+        if (memory.draw()) memory.apply(env.mem, env.cycle, cfg.state_base);
+        $display("[%0d] pulse %0d: memory %s", env.cycle, k, memory.describe());
+      end
+      wait_launch(pulses - 1);
+      wait_window_end(cfg);
+      drain();
+      launched = env.launch_pin.rises.size() - arm_launch;
+      for (int i = int'(arm_trace); i < env.sink.traces.size(); i++) invalid += env.sink.traces[i].stream_invalid;
+      $display("[%0d] %0d launches, %0d streamer-invalidated bins, %0d read and %0d write error responses", env.cycle,
+               launched, invalid, env.mem.rerr_bursts, env.mem.berr_bursts);
+      cfg_of.push_back(cfg);
+      check_pulses(cfg_of, launched, 0, 1);
+      expect_counter(RegCntRerr, "CNT_RERR", env.mem.rerr_bursts);
+      expect_counter(RegCntBerr, "CNT_BERR", env.mem.berr_bursts);
+    endtask
+
+    // Arm with a drawn shadow set: a legal set is accepted and disarmed, an illegal one refused with its reasons
+    task arm_check(jd_rand_pulse_cfg draw, jd_pulse_cfg cfg);
+      longint sec, ns;
+      longint unsigned at;
+      logic [31:0] status;
+      int unsigned reasons = jd_apply_rules::reasons(cfg);
+      write_shadow_raw(cfg);
+      read_time(sec, ns, at);
+      ns += 1_000_000;
+      if (ns >= 1_000_000_000) begin
+        ns -= 1_000_000_000;
+        sec++;
+      end
+      reg_write(RegT0SecLo, 32'(sec));
+      reg_write(RegT0SecHi, 32'(sec >> 32));
+      reg_write(RegT0Ns, 32'(ns));
+      reg_write(RegCmd, 32'h1 << CmdArm);
+      wait_cycles(16);
+      reg_read(RegApplyStatus, status);
+      if (reasons == 0) begin
+        check(status[8] && !status[9], $sformatf("ARM of a legal set refused, APPLY_STATUS 0x%08h: %s", status,
+                                                 draw.describe()));
+        reg_write(RegCmd, 32'h1 << CmdDisarm);
+        reg_poll(RegStatus, 32'h1 << StatusArmed, 0, 200, "STATUS.ARMED clear after DISARM");
+      end else begin
+        check(!status[8] && status[9] && status[15:12] == 4'(reasons),
+              $sformatf("ARM of a set breaking %s: APPLY_STATUS 0x%08h, expected reasons %04b: %s",
+                        draw.broken.name(), status, reasons, draw.describe()));
+      end
+    endtask
+
+    // Draw every random class many times, check each draw against the rules and the corners reached,
+    // and arm the block with the pulse sets to compare its checks with the rules
+    task test_rand_draws();
+      jd_pulse_cfg base = base_cfg();
+      jd_pulse_cfg cfg;
+      jd_rand_pulse_cfg scene_cfg = new();
+      jd_rand_pulse_cfg full = new();
+      jd_rand_pulse_cfg illegal = new();
+      jd_rand_mem_profile memory = new();
+      jd_rand_host_profile host = new();
+      jd_rand_pps_scenario pps = new();
+      jd_rand_scene scene = new();
+      int unsigned draws;
+      int unsigned armed = 0;
+      string corners[$];
+      if (!$value$plusargs("draws=%d", draws)) draws = 100;
+
+      // Seed the process generator from the run's seed as well, because new objects take their seeds from it
+      void'($urandom(seed));
+      scene_cfg.srandom(seed + 1);
+      full.srandom(seed + 2);
+      illegal.srandom(seed + 3);
+      memory.srandom(seed + 4);
+      host.srandom(seed + 5);
+      pps.srandom(seed + 6);
+      scene.srandom(seed + 7);
+      full.name = "pulse_cfg_full";
+      full.c_scene.constraint_mode(0);
+      illegal.set_illegal(1);
+      reset_block(8);
+      write_latencies();
+      reg_write(RegCtrl, 32'h1);
+      $display("[%0d] drawing %0d of each class", env.cycle, draws);
+      for (int i = 0; i < int'(draws); i++) begin
+        if (scene_cfg.draw(base, cfg)) begin
+          arm_check(scene_cfg, cfg);
+          armed++;
+        end
+        if (full.draw(base, cfg)) begin
+          arm_check(full, cfg);
+          armed++;
+        end
+        illegal.forced_rule = jd_rand_pulse_cfg::rule_e'(1 + i % int'(jd_rand_pulse_cfg::RuleGate));
+        if (illegal.draw(base, cfg)) begin
+          arm_check(illegal, cfg);
+          armed++;
+        end
+        void'(memory.draw());
+        void'(host.draw());
+        if (i % 3 == 0) void'(pps.draw());
+        if (i % 2 == 0) void'(scene.draw());
+        if (i % 20 == 19) $display("[%0d] %0d draws of each class, %0d sets armed", env.cycle, i + 1, armed);
+      end
+
+      // Check that every corner of interest was drawn
+      corners = '{"pulse_cfg stride > 1", "pulse_cfg count = 1", "pulse_cfg whole window", "pulse_cfg last bin selected",
+                  "pulse_cfg gauge 1", "pulse_cfg gauge 256", "pulse_cfg k bypass", "pulse_cfg k = 4",
+                  "pulse_cfg k = 16", "pulse_cfg averaging 16", "pulse_cfg averaging 1", "pulse_cfg mode phase",
+                  "pulse_cfg mode strain rate", "pulse_cfg mode differential", "pulse_cfg period 10 us",
+                  "pulse_cfg period = round trip", "pulse_cfg window fits exactly", "pulse_cfg_full gauge 256",
+                  "pulse_cfg_full k = 16", "pulse_cfg_full window fits exactly"};
+      for (int r = int'(jd_rand_pulse_cfg::RulePeriodMin); r <= int'(jd_rand_pulse_cfg::RuleGate); r++) begin
+        jd_rand_pulse_cfg::rule_e rule = jd_rand_pulse_cfg::rule_e'(r);
+        corners.push_back({"pulse_cfg_illegal ", rule.name()});
+      end
+      corners = {corners, "mem_profile MemInSpec", "mem_profile MemBursts", "mem_profile MemErrors",
+                 "mem_profile latency 1.5 us", "mem_profile stall 30 %", "mem_profile burst beyond prefetch",
+                 "host_profile HostFree", "host_profile HostDuty", "host_profile HostStallIn",
+                 "host_profile HostStallAcross", "host_profile duty 30 %", "pps_fault PpsMissing",
+                 "pps_fault PpsDoubled", "pps_fault PpsGlitch", "pps_fault PpsOutside", "pps_fault PpsLoss",
+                 "pps_fault outside early", "pps_fault outside late", "scene fully polarized",
+                 "scene sparse scatterers", "scene_tone near Nyquist"};
+      foreach (corners[i])
+        check(jd_rand_stats::count(corners[i]) > 0, $sformatf("corner never drawn: %s", corners[i]));
+      $display("[%0d] %0d corners checked, %0d sets armed", env.cycle, corners.size(), armed);
     endtask
 
     // Read a counter and compare it with the count expected from the model or the partners
@@ -1269,6 +1453,108 @@
 
 `include "jd_tb_servo_tests.svh"
 
+    // Reference PPS faults drawn at random while the servo is locked, each counter against the fault list
+    task test_random_pps();
+      jd_pulse_cfg cfg = base_cfg();
+      jd_rand_pps_scenario scenario = new();
+      servo_regs_t regs;
+      longint t0_sec, t0_ns;
+      longint unsigned interval_cycles = longint'(real'(ref_interval_ns) / 1.875);
+      real interval;
+      logic [31:0] start_count[8];
+      int unsigned expected[8];
+      logic [31:0] value, status;
+      cfg.period_ns = 16000;
+
+      // Seed the process generator from the run's seed as well, because new objects take their seeds from it
+      void'($urandom(seed));
+      scenario.srandom(seed + 37);
+      env.adc.source = jd_converter::SRC_ZERO;
+      env.mem.add_region(40'(cfg.state_base), 16 * longint'(cfg.win_length));
+      reset_block(8);
+      write_latencies();
+      servo_setup(regs);
+      write_shadow(cfg);
+      enable_and_arm(20000, t0_sec, t0_ns);
+      reg_write(RegServoCtrl, 32'h1);
+      env.pps_ref.interval_bins = real'(ref_interval_ns) / 0.234375;
+      env.pps_ref.first_edge = real'(8 * (env.cycle + 2000)) + 0.37;
+      env.pps_ref.enabled = 1;
+      interval = env.pps_ref.interval_bins;
+      wait_locked("first lock");
+      if (!scenario.draw()) return;
+      foreach (start_count[i]) reg_read(ServoCounterRegs[i], start_count[i]);
+      foreach (expected[i]) expected[i] = 0;
+
+      // Count in the order of ServoCounterRegs: ref_loss, glitch, doubled, missing, outside, gained, lost, return
+      foreach (scenario.faults[f]) begin
+        jd_rand_pps_fault fault = scenario.faults[f];
+        real next_edge;
+        wait_cycles(longint'(fault.gap) * interval_cycles);
+        next_edge = ref_next_edge(ref_position());
+        ref_wait_until(next_edge + 128.0);
+        $display("[%0d] servo: fault %0d, %s", env.cycle, f, fault.describe());
+        case (fault.kind)
+          jd_rand_pps_fault::PpsMissing, jd_rand_pps_fault::PpsLoss: begin
+            env.pps_ref.enabled = 0;
+            ref_wait_until(next_edge + real'(fault.lost) * interval + 1024.0);
+            env.pps_ref.enabled = 1;
+            if (fault.lost < regs.loss_count) begin
+              expected[3] += fault.lost;
+            end else begin
+              expected[0]++;
+              expected[3] += regs.loss_count;
+              expected[5]++;
+              expected[6]++;
+              expected[7]++;
+              wait_locked("relock after a reference loss");
+            end
+          end
+          jd_rand_pps_fault::PpsDoubled: begin
+            env.pps_ref.first_edge -= interval - real'(fault.doubled_offset);
+            ref_wait_until(next_edge + real'(fault.doubled_offset) + 1024.0);
+            env.pps_ref.first_edge += interval - real'(fault.doubled_offset);
+            expected[2]++;
+          end
+          jd_rand_pps_fault::PpsGlitch: begin
+            env.pps_ref.width_bins = fault.glitch_width;
+            ref_wait_until(next_edge + interval + 1024.0);
+            env.pps_ref.width_bins = 64;
+            expected[1]++;
+            expected[3]++;
+          end
+          default: begin
+            real shift = real'(fault.outside_shift);
+            if (fault.outside_early) begin
+              env.pps_ref.first_edge -= shift;
+              ref_wait_until(next_edge + interval + 1024.0);
+              env.pps_ref.first_edge += shift;
+            end else begin
+              ref_wait_until(next_edge + 2.0 * shift + 128.0);
+              env.pps_ref.first_edge += shift;
+              ref_wait_until(next_edge + interval + shift + 1024.0);
+              env.pps_ref.first_edge -= shift;
+            end
+            expected[4]++;
+            expected[3]++;
+          end
+        endcase
+      end
+
+      // Let the last interval end, then compare every counter with the fault list
+      wait_cycles(2 * interval_cycles);
+      for (int i = 0; i < 8; i++) begin
+        reg_read(ServoCounterRegs[i], value);
+        $display("[%0d] servo counter %-11s rose by %0d, expected %0d", env.cycle, ServoCounterEvents[i],
+                 value - start_count[i], expected[i]);
+        check(value - start_count[i] == expected[i], $sformatf("counter %s rose by %0d over the scenario, expected %0d",
+                                                          ServoCounterEvents[i], value - start_count[i], expected[i]));
+      end
+      reg_read(RegStatus, status);
+      check(status[StatusLocked], "STATUS.LOCKED clear after the scenario");
+      drain();
+    endtask
+
     task run_test(string name);
       case (name)
         "smoke": test_smoke();
@@ -1286,12 +1572,16 @@
         "servo_lock": test_servo_lock();
         "servo_irq": test_servo_irq();
         "midtrace": test_midtrace();
-        "random_cfg": test_random_cfg();
+        "random_cfg": test_random_cfg(0);
+        "random_geom": test_random_cfg(1);
+        "random_mem": test_random_mem();
+        "rand_draws": test_rand_draws();
+        "random_pps": test_random_pps();
         "counters": test_counters();
         "reset_select": test_reset_select();
         "reset_early_access": test_reset_early_access();
         "irq": test_irq();
-        "win_overlap", "nco_retune": run_sample_test(name);
+        "win_overlap", "nco_retune", "carrier_shift", "full_scale": run_sample_test(name);
         default: check(0, {"unknown test ", name});
       endcase
     endtask
