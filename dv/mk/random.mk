@@ -14,4 +14,4 @@ top_random_geom_ARGS := +seed=63 +test=random_geom +max_cycles=400000
 
 RUNS += top_random_mem
 top_random_mem_BUILD := top
-top_random_mem_ARGS := +seed=64 +test=random_mem +max_cycles=300000
+top_random_mem_ARGS := +seed=64 +test=random_mem +max_cycles=400000

@@ -880,7 +880,7 @@
       jd_pulse_cfg cfg = base_cfg();
       jd_pulse_cfg cfg_of[$];
       jd_rand_mem_profile memory = new();
-      int unsigned pulses = 10;
+      int unsigned pulses = 16;
       int unsigned launched;
       longint unsigned invalid = 0;
 
@@ -906,6 +906,8 @@
       check_pulses(cfg_of, launched, 0, 1);
       expect_counter(RegCntRerr, "CNT_RERR", env.mem.rerr_bursts);
       expect_counter(RegCntBerr, "CNT_BERR", env.mem.berr_bursts);
+      check(env.mem.rerr_bursts > 0 && env.mem.berr_bursts > 0, "the drawn profiles injected no read or no write error");
+      check(invalid > 0, "the drawn profiles invalidated no bin");
     endtask
 
     // Arm with a drawn shadow set: a legal set is accepted and disarmed, an illegal one refused with its reasons
