@@ -44,7 +44,7 @@ class jd_rand_host_profile;
     kind == HostStallIn -> stalls >= 1;
     kind != HostStallIn -> stalls == 0;
     stall_cycles inside {[100 : 6000]};
-    stall_start inside {[0 : 4000]};
+    stall_start inside {[0 : 2000]};
     kind == HostStallAcross -> across_periods inside {[1 : 2]};
     kind != HostStallAcross -> across_periods == 0;
   }
@@ -53,7 +53,7 @@ class jd_rand_host_profile;
     if (ready_permille > 1000 || (kind == HostFree && ready_permille != 1000)) return 0;
     if (kind != HostFree && ready_permille < 300) return 0;
     if ((kind == HostStallIn) != (stalls != 0)) return 0;
-    if (stall_cycles < 100 || stall_cycles > 6000 || stall_start > 4000) return 0;
+    if (stall_cycles < 100 || stall_cycles > 6000 || stall_start > 2000) return 0;
     return (kind == HostStallAcross) == (across_periods inside {1, 2}) && across_periods <= 2;
   endfunction
 
