@@ -7,6 +7,7 @@ class jd_apply_rules;
   localparam int unsigned ReasonRange = 8;
 
   // Reason bits of APPLY_STATUS that a shadow set must get, computed apart from any constraint
+  // A trace count of 0 is taken as written to TRACE_COUNT, not as the environment's whole-window default.
   static function int unsigned reasons(jd_pulse_cfg cfg);
     int unsigned mask = 0;
     longint period = longint'(cfg.period_ns);
