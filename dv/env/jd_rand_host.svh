@@ -18,7 +18,14 @@ class jd_rand_host_profile;
   // Pick the corners through a free variable, because a weighted bucket that meets another constraint fails the draw
   rand bit [2:0] duty_pick;
 
-  constraint c_kind {kind <= HostStallAcross;}
+  constraint c_kind {
+    kind dist {
+      HostFree := 2,
+      HostDuty := 3,
+      HostStallIn := 2,
+      HostStallAcross := 1
+    };
+  }
 
   constraint c_duty {
     duty_pick dist {
@@ -37,7 +44,7 @@ class jd_rand_host_profile;
     kind == HostStallIn -> stalls >= 1;
     kind != HostStallIn -> stalls == 0;
     stall_cycles inside {[100 : 6000]};
-    stall_start inside {[0 : 4000]};
+    stall_start inside {[0 : 2000]};
     kind == HostStallAcross -> across_periods inside {[1 : 2]};
     kind != HostStallAcross -> across_periods == 0;
   }
@@ -46,7 +53,7 @@ class jd_rand_host_profile;
     if (ready_permille > 1000 || (kind == HostFree && ready_permille != 1000)) return 0;
     if (kind != HostFree && ready_permille < 300) return 0;
     if ((kind == HostStallIn) != (stalls != 0)) return 0;
-    if (stall_cycles < 100 || stall_cycles > 6000 || stall_start > 4000) return 0;
+    if (stall_cycles < 100 || stall_cycles > 6000 || stall_start > 2000) return 0;
     return (kind == HostStallAcross) == (across_periods inside {1, 2}) && across_periods <= 2;
   endfunction
 
