@@ -16,7 +16,9 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # including the mutant builds that name a binary directly, builds without it unless COVERAGE=1
 # is given.
 COVERAGE ?= $(if $(filter test run-%,$(MAKECMDGOALS)),1,0)
-COVERAGE_FLAGS := --coverage-line --coverage-user
+# Split the generated functions, because the one that registers the coverage points of the
+# whole design otherwise takes gcc over 20 minutes at -O1.
+COVERAGE_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 500 dv/coverage/coverage.vlt
 ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += $(COVERAGE_FLAGS)
 endif
