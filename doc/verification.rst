@@ -117,7 +117,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``top_rand_draws``
      - Draws of every constrained-random class, 50 of each pulse set and profile, with each APPLY check broken in turn, each checked against the rules by a function written apart from the constraints. Every legal and illegal pulse set is armed, and APPLY_STATUS must give exactly the reasons that the rules give. The run fails when a corner of interest was never drawn.
    * - ``top_random_geom``
-     - Random period, window, selection and filter settings at every pulse boundary within the testbench's scene bounds, random memory and host profiles per pulse, one illegal set refused, with every trace scoreboarded.
+     - Random period, window, selection and filter settings at every pulse boundary within the testbench's scene bounds, memory profiles inside the throughput target and host profiles drawn per pulse, one illegal set refused, with every trace scoreboarded.
    * - ``top_random_mem``
      - A memory profile drawn at every pulse boundary, with latency bursts beyond the specified latency and beyond the prefetch look-ahead and read and write error responses: every trace scoreboarded with each bin's streamer status taken from the written records, and CNT_RERR and CNT_BERR against the memory's error responses.
    * - ``top_random_pps``
