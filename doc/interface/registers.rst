@@ -56,7 +56,7 @@ Address  Name            Type    Reset        Fields
 0x028    WRITE_REFUSAL   RO      0x0          Last write refused by a timing rule: [0] ARMED, [1] LOOP_EN, [2] STEP_BUSY, [27:16] byte address
 =======  ==============  ======  ===========  ==============================================================
 
-STATUS.IDLE reads 1 after reset and is described under `Reset and drain`_. STATUS.STEP_BUSY is 1 from the cycle after the access cycle of an accepted CMD.STEP until the time base has finished the step, and while the time base resynchronizes after reset or after a change of REF_INTERVAL, SER_LATENCY or ADDEND. Because it is already 1 in that first cycle, a CMD.STEP that follows another one back to back is refused. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set.
+STATUS.IDLE reads 1 after reset and is described under `Reset and drain`_. STATUS.STEP_BUSY is 1 from the cycle after the access cycle of an accepted CMD.STEP until the time base has finished the step, and while the time base resynchronizes after reset, in the three cycles after reset before that resynchronization starts, or after a change of REF_INTERVAL, SER_LATENCY or ADDEND. Because it is already 1 in that first cycle, a CMD.STEP that follows another one back to back is refused. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set.
 
 WRITE_REFUSAL is loaded in the access cycle of every write that a timing rule refuses, and a read whose setup cycle follows that access cycle returns the new value. Bits [2:0] give every timing rule that refused the write, from the conditions of its setup cycle, and [27:16] hold ``paddr_i`` of the write. A bit is set only when its rule applies to the register written:
 
