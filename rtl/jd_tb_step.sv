@@ -46,8 +46,9 @@ module jd_tb_step (
   localparam int unsigned AtNs = 3;
   localparam int unsigned AtRunNs = 4;
   localparam int unsigned AtOver = 5;
-  localparam int unsigned AtUnder = 6;
-  localparam int unsigned AtDivStart = 7;
+  localparam int unsigned AtOverAgain = 6;
+  localparam int unsigned AtUnder = 7;
+  localparam int unsigned AtDivStart = 8;
   localparam int unsigned AtDivEnd = AtDivStart + NsWidth;
   localparam int unsigned AtPhase = AtDivEnd + 1;
   localparam int unsigned AtPhaseFrac = AtPhase + 1;
@@ -73,7 +74,7 @@ module jd_tb_step (
   logic [31:0] frac_q;
   logic signed [32:0] ns_q;
   logic [NsWidth-1:0] new_ns_q;
-  logic signed [1:0] adjust_q;
+  logic signed [2:0] adjust_q;
   logic [24:0] sec_low_q;
   logic [23:0] sec_high_q;
   logic [24:0] new_sec_low_q;
@@ -101,7 +102,7 @@ module jd_tb_step (
   // Advance over the 64 cycles, which is 64 addends
   assign run_ns = {addend_q.ns, addend_q.frac[31:26]};
   assign run_frac = {addend_q.frac[25:0], 6'd0};
-  assign adjust_wide = {{46{adjust_q[1]}}, adjust_q};
+  assign adjust_wide = {{45{adjust_q[2]}}, adjust_q};
   assign lead_round = ser_lead_i + mult_t'(7);
 
   // Count the sequence
@@ -158,7 +159,7 @@ module jd_tb_step (
         alu_b = {23'd0, run_ns};
         alu_carry = carry2_q;
       end
-      SequenceWidth'(AtOver): begin
+      SequenceWidth'(AtOver), SequenceWidth'(AtOverAgain): begin
         alu_a = ns_q;
         alu_b = ~33'(Billion);
         alu_carry = 1'b1;
@@ -238,19 +239,27 @@ module jd_tb_step (
         SequenceWidth'(AtFrac): {carry1_q, frac_q} <= alu_sum;
         SequenceWidth'(AtRunFrac): {carry2_q, frac_q} <= alu_sum;
         SequenceWidth'(AtNs), SequenceWidth'(AtRunNs): ns_q <= alu_sum;
+        // Subtract 10^9 up to twice, because the time, the step and the run can reach 2·10^9
         SequenceWidth'(AtOver): begin
           if (!alu_sum[AluWidth-1]) begin
-            new_ns_q <= alu_sum[NsWidth-1:0];
-            adjust_q <= 2'sd1;
+            ns_q <= alu_sum;
+            adjust_q <= 3'sd1;
           end else begin
-            new_ns_q <= ns_q[NsWidth-1:0];
-            adjust_q <= 2'sd0;
+            adjust_q <= 3'sd0;
+          end
+        end
+        SequenceWidth'(AtOverAgain): begin
+          if (!alu_sum[AluWidth-1]) begin
+            ns_q <= alu_sum;
+            adjust_q <= adjust_q + 3'sd1;
           end
         end
         SequenceWidth'(AtUnder): begin
           if (ns_q[AluWidth-1]) begin
             new_ns_q <= alu_sum[NsWidth-1:0];
-            adjust_q <= -2'sd1;
+            adjust_q <= -3'sd1;
+          end else begin
+            new_ns_q <= ns_q[NsWidth-1:0];
           end
         end
         SequenceWidth'(AtSecLow): sec_low_q <= alu_sum[24:0];
@@ -350,7 +359,7 @@ module jd_tb_step (
       a_remainder_in_range,
       count_q == SequenceWidth'(AtPhase) && interval_q != '0 |-> remainder_q < interval_q)
   `JD_STEP_ASSERT(a_one_adjust,
-                  count_q == SequenceWidth'(AtUnder) && ns_q[AluWidth-1] |-> adjust_q == 2'sd0)
+                  count_q == SequenceWidth'(AtUnder) && ns_q[AluWidth-1] |-> adjust_q == 3'sd0)
 
   `undef JD_STEP_ASSERT
 

@@ -23,27 +23,29 @@ r + 1       Fraction plus step fraction
 r + 2       Plus the fraction of the 64-cycle run
 r + 3       Nanoseconds plus step nanoseconds and the first fraction carry
 r + 4       Plus the run's nanoseconds and the second fraction carry
-r + 5       The sum minus 10^9, taken with a seconds adjustment of +1 when not negative
-r + 6       The sum plus 10^9, taken with an adjustment of -1 when the sum is negative
-r + 7       Start of the modulo reduction
-r + 8..37   Nanoseconds of V modulo REF_INTERVAL, one quotient bit per cycle
-r + 38      Phase countdown nanoseconds R - (V mod R), output lead rounded up to 2^-32 ns
-r + 39      Phase countdown fraction
-r + 40..42  PPS countdown, the phase countdown minus the lead, wrapped into the interval
-r + 43, 44  Low and high 24 seconds bits plus the step seconds
-r + 45, 46  Seconds adjusted, low and high half
-r + 47      Rollover flag of V
+r + 5, 6    The sum minus 10^9, taken when not negative, twice, for a seconds adjustment of up to +2
+r + 7       The sum plus 10^9, taken with an adjustment of -1 when the sum is negative
+r + 8       Start of the modulo reduction
+r + 9..38   Nanoseconds of V modulo REF_INTERVAL, one quotient bit per cycle
+r + 39      Phase countdown nanoseconds R - (V mod R), output lead rounded up to 2^-32 ns
+r + 40      Phase countdown fraction
+r + 41..43  PPS countdown, the phase countdown minus the lead, wrapped into the interval
+r + 44, 45  Low and high 24 seconds bits plus the step seconds
+r + 46, 47  Seconds adjusted, low and high half
+r + 48      Rollover flag of V
 r + 56      ``step_o`` registered, valid in r + 57
 r + 60, 61  PPS countdown placed and loaded
 r + 61, 62  Phase countdown placed and loaded
 r + 63      Time loaded, valid from cycle J = r + 64
 ==========  ==========================================================================
 
+The time at the request, the step and the run can add up to almost 2·10^9 ns, for example a step of 999,999,954 ns just before a seconds rollover, so 10^9 is subtracted up to twice and the seconds are adjusted by up to +2.
+
 A servo request that cannot start at once, because the sequence is running or a software request has the cycle, is kept in a one-entry register and offered again in every cycle until it starts. The software request needs no such register, because the control keeps ``sw_step_i`` valid until the sequence starts, and STATUS.STEP_BUSY covers that wait.
 
 For the first three cycles after reset a 2-bit counter keeps ``step_busy_o`` at 1 and holds off any sequence. The addend reaches the third delay register only in R + 3, and a sequence started earlier would predict the run with an addend of 0 and load a time that lies behind the running one.
 
-Every add of the sequence runs on one 33-bit adder, one operation per cycle, and the sequence count selects its operands and the register that takes the sum. A subtraction adds the inverted operand with a carry-in of 1, so bit 32 of the sum is the borrow or the sign. The reduction subtracts the interval, shifted down by one bit each cycle, whenever bit 32 shows that it fits, so there is no divider. The 48-bit seconds add is split into two halves with the carry kept in bit 24 of the low half. The arithmetic takes 46 of the 63 cycles before the load, so sharing the adder costs the step no latency. Only the round-up of the output lead keeps an adder of its own, because the lead can change between two cycles of the sequence. The carry look-ahead of the counter is recomputed at the load from the loaded fraction and the addend of cycle J.
+Every add of the sequence runs on one 33-bit adder, one operation per cycle, and the sequence count selects its operands and the register that takes the sum. A subtraction adds the inverted operand with a carry-in of 1, so bit 32 of the sum is the borrow or the sign. The reduction subtracts the interval, shifted down by one bit each cycle, whenever bit 32 shows that it fits, so there is no divider. The 48-bit seconds add is split into two halves with the carry kept in bit 24 of the low half. The arithmetic ends in cycle r + 48, well before the loads, so sharing the adder costs the step no latency. Only the round-up of the output lead keeps an adder of its own, because the lead can change between two cycles of the sequence. The carry look-ahead of the counter is recomputed at the load from the loaded fraction and the addend of cycle J.
 
 Countdowns
 ----------
@@ -54,7 +56,7 @@ The event decision is made one cycle ahead. Eight times the count is compared wi
 
 A load sets the count to a value and the decision register to that value's own placement. The loaded value lands in the first cycle, so it must be compared with the multiples 0 to 8A. Because (j + 8)A = jA + 8A exactly, the unit adds 8A to eight times the value and compares the sum with 8A to 16A instead, which gives the same verdict bit for bit and needs no multiples below 8A. This is what lets the time base switch the PPS and phase countdowns to the new time exactly at the first word that the new time affects.
 
-A load happens once per step or arm, so its placement does not get comparators of its own. The time base places the PPS load in cycle r + 60 and the phase load in r + 61 with one shared set of nine comparators, and holds each verdict in a 4-bit register until its load in the next cycle. The step sequence keeps both values stable from r + 43 to the loads, and assertions check that the two placements never meet and that each value is unchanged at its load.
+A load happens once per step or arm, so its placement does not get comparators of its own. The time base places the PPS load in cycle r + 60 and the phase load in r + 61 with one shared set of nine comparators, and holds each verdict in a 4-bit register until its load in the next cycle. The step sequence keeps both values stable from r + 44 to the loads, and assertions check that the two placements never meet and that each value is unchanged at its load.
 
 The PPS countdown runs two cycles ahead of the port and includes SER_LATENCY bins, so its event cycle is two cycles before the word and the pulse generator and the port register fill those two cycles. The phase countdown runs one cycle ahead, so the registered phase output matches ``time_o`` in every cycle. Its phase is formed as R - count with a single 30-bit add, with R - 1 held in a register for the one case that needs it. The interval register changes one cycle before the phase port does, so the range assertion on the port compares with the interval of the cycle before.
 
