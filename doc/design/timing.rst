@@ -105,7 +105,7 @@ Scheduler count less the step                34     Registered, once per step
 Spacing divider                              37     One compare and subtract per cycle for 28 cycles
 ===========================================  =====  ================================================
 
-The slow-corner results below come from ``make synth`` with JD_DESIGN set to the unit, after synthesis with ideal clocks and with inputs and outputs given 30 % of the 1,875 ps period. Neither unit has a failing endpoint. The lead round-up is the worst path of the time base, and none of the other paths above is among the five worst paths of its unit.
+The slow-corner results below come from ``make synth`` with JD_DESIGN set to the unit, after synthesis with ideal clocks and with inputs and outputs given 30 % of the 1,875 ps period. They were measured before the shared load placement, the shared step adder and the second 10^9 subtraction were added, and the units have not been synthesized since. Neither unit had a failing endpoint. The lead round-up is the worst path of the time base, and none of the other paths above is among the five worst paths of its unit.
 
 ==================  ===============  ===============  ==========================================================
 Unit                WC setup (ps)    BC setup (ps)    Worst WC path
