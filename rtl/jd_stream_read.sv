@@ -640,6 +640,12 @@ module jd_stream_read
   // Fixed response latency
   `JD_SR_ASSERT(a_rsp_latency, rsp_q.valid == aux_req_pipe_q[RecReadLatency-1])
 
+  // Every bin not served from memory counted with its response
+  `JD_SR_ASSERT(a_late_counted, late_q == (rsp_q.valid && (rsp_q.status == REC_LATE)))
+  `JD_SR_ASSERT(a_skipped_counted, skipped_q == (rsp_q.valid && (rsp_q.status == REC_SKIPPED)))
+  `JD_SR_ASSERT(a_stale_counted, stale_q == (rsp_q.valid && (rsp_q.status == REC_STALE)))
+  `JD_SR_ASSERT(a_rerr_counted, rerr_bin_q == (rsp_q.valid && (rsp_q.status == REC_RERR)))
+
   // The map has answered for a slot before a hit in it takes the answer
   logic [Slots-1:0] aux_map_wait_q;
 

@@ -93,7 +93,7 @@ The models do not contain record data, addresses or the state base, so a change 
 Formal proofs of the RTL
 ------------------------
 
-``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (450). It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
+``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480, the time that CI gives the whole target). It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
 
 The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness. The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only.
 
@@ -107,6 +107,7 @@ The streamer harness (``streamer.sby``, module ``jd_stream_formal``) builds the 
 - Reads ascend in burst order and never start a burst whose first bin was asked for two or more cycles earlier (``a_read_order``, ``a_read_ahead``).
 - Writes ascend in burst order and each is issued only after its last record (``a_write_order``, ``a_write_complete``).
 - ``rec_rsp_o`` is valid exactly 8 cycles after each request, whatever the memory does (``a_rsp_latency``).
+- Every response that is LATE, SKIPPED, STALE or RERR is counted on its own event in the same cycle, and no event comes without one (``a_late_counted``, ``a_skipped_counted``, ``a_stale_counted``, ``a_rerr_counted``).
 - Drops reach the failed-write map at least 32 cycles apart (``a_drop_spacing``), and the map's queue never overflows (``a_map_queue_bound``).
 
 The map harness (``fail_map.sby``) is described in the failed-write map part of the state streamer design. The time base harness (``time_base.sby``, module ``jd_time_base_formal``) drives ``jd_time_base`` on its ports at the product addend (1 ns + 0xE000_0000 in 2^-32 ns) and a REF_INTERVAL of 1,000 ns. Servo step requests are free in every cycle, and software requests are held until taken, as the control holds them. It checks that the nanoseconds stay below 10^9 and that the time never decreases, except in the cycle that ``step_o`` names seven cycles ahead and at the wrap of the seconds. The same two properties run in simulation as ``a_tb_ns_range`` and ``a_tb_forward`` in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``.
@@ -135,13 +136,13 @@ Task                      Engine                       Depth       Result       
 
 The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, a backward step and a nanosecond rollover in the time base.
 
-``time_base`` lets every request through from the first cycle after reset, so it covers a step that st33 s
+``time_base`` lets every request through from the first cycle after reset, so it covers a step that starts with the reset resynchronization (its J is about cycle 68) and requests held while that resynchronization runs. ``time_base_late`` sends the first request only after the reset resynchronization has ended and reaches the J of that step and the rollovers after it. Two cases fail and are left out of both by assumption. An out-of-range request (nanoseconds of 10^9 or more in magnitude) taken before or with the start of the reset resynchronization sets the time back to 0 at J, which ``time_base_reset_step`` shows. A step of close to 10^9 ns taken when the time is close to a seconds rollover leaves the nanoseconds at 10^9 or more, which ``time_base_ns_carry`` shows at step 131 (run by name, 9 to 17 minutes on the loaded machine). Both are listed as known issues of the time base.
 
 These tasks are run only by name: ``map_unit_prove`` (abc pdr on the watched bit) was stopped undecided after about 7 minutes at frame 20, ``time_base_prove`` (abc pdr) was stopped undecided at a 600 s limit, and the short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every streamer and time base proof is bounded, so a fault that needs more cycles than the depth is not found. At depth 100 the streamer harness covers the reads of one pulse and the first burst's write up to its B, and its outstanding bounds of 4 are asserted but hardly approached. The second property set of the architecture, exactly once under stated bounds on read latency and write-stall runs, is not written. The short-pulse harness, which checks order over four pulses, every response status, the read-after-write interlock and the map bit, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
+Every streamer and time base proof is bounded, so a fault that needs more cycles than the depth is not found. At depth 100 the streamer harness covers the reads of one pulse and the first burst's write up to its B, and its outstanding bounds of 4 are asserted but hardly approached. No write can be dropped within that depth, so the rule that every burst not written is counted as dropped is checked only in simulation. The second property set of the architecture, exactly once under stated bounds on read latency and write-stall runs, is not written. The short-pulse harness, which checks order over four pulses, every response status, the read-after-write interlock and the map bit, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
 
 The time base harness holds the registers at the product addend, a REF_INTERVAL of 1,000 ns and a SER_LATENCY of 0, so changes of ADDEND, REF_INTERVAL or SER_LATENCY and the resynchronizations they start are not covered, and neither are the reference phase and the output PPS. The failed-write map's queue bound is unbounded, and its watched bit is proved to depth 20 only.

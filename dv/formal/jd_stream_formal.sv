@@ -213,6 +213,12 @@ module jd_stream_formal (
       // Fixed response latency
       assert (rsp.valid == req_hist_q[RecReadLatency-1]);
 
+      // Every bin not served from memory is counted as late, skipped, stale or read error
+      assert (events.late == (rsp.valid && rsp.status == REC_LATE));
+      assert (events.skipped == (rsp.valid && rsp.status == REC_SKIPPED));
+      assert (events.stale == (rsp.valid && rsp.status == REC_STALE));
+      assert (events.rerr_bin == (rsp.valid && rsp.status == REC_RERR));
+
       // Deliberately false, to show that reads and writes take place within the depth
 `ifdef SANITY_READS
       assert (ar_raised_q < 7'd2);

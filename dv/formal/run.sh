@@ -13,7 +13,7 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 if [ "$jobs" -gt 8 ]; then
   jobs=8
 fi
-limit=${FORMAL_TIMEOUT:-450}
+limit=${FORMAL_TIMEOUT:-480}
 
 if ! command -v sby > /dev/null; then
   echo "FAIL: sby not found"
@@ -49,7 +49,7 @@ declare -A known_issue=(
 )
 # Leave out the tasks that are run only by name: the unbounded pdr proofs (map_unit_prove,
 # time_base_prove) and the short-pulse streamer harness, which do not finish within the limit, and
-# time_base_ns_carry, whose counterexample takes about 17 minutes. The longest go first.
+# time_base_ns_carry, whose counterexample takes about 9 to 17 minutes. The longest go first.
 order=(bounds time_base_late time_base sanity_writes time_base_reset_step reach_rollover sanity_reads
   reach_step_back map_unit map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
