@@ -28,6 +28,9 @@
     // Reference pulse width at the plant's pin, 64 bins
     localparam real PlantWidthNs = 15.0;
 
+    // Longest DAC frame, 50 half periods of 256 cycles
+    localparam longint DacFrameWait = 12_900;
+
     // Servo counters and the model's event names, in register order
     localparam logic [11:0] ServoCounterRegs[8] = '{RegCntRefLoss, RegCntGlitch, RegCntDoubled, RegCntMissing,
                                                      RegCntOutside, RegCntLockGained, RegCntLockLost,
@@ -229,8 +232,10 @@
           shown++;
         end
       end
-      check(longint'(plant.vcxo.dac) == servo.word,
-            $sformatf("DAC holds 0x%05h, model 0x%05h", plant.vcxo.dac, servo.word));
+      if (servo.dac_words.size() > 0)
+        check(longint'(plant.vcxo.dac) == servo.dac_words[servo.dac_words.size()-1].value,
+              $sformatf("DAC holds 0x%05h, model 0x%05h", plant.vcxo.dac,
+                        servo.dac_words[servo.dac_words.size()-1].value));
       $display("[%0d] servo: %0d DAC frames compared with the model, VCXO at %0.4f ppm", env.cycle, count,
                plant.vcxo.freq * 1.0e6);
     endfunction
@@ -406,6 +411,14 @@
       end
       servo_predict(longint'(env.cycle));
       servo_check(first_trace, locked_traces);
+
+      // Switch the loop off, which also settles the model's DAC queue, and let a started frame finish
+      reg_write(RegServoCtrl, 32'h0);
+      servo_predict(longint'(env.apb.done_cycle) - 1);
+      servo.deactivate(longint'(env.apb.done_cycle));
+      $display("[%0d] servo: loop off", env.cycle);
+      servo_wait(DacFrameWait);
+      servo_check_counters();
       plant_check_dac();
       check(locked_traces > 0, "no trace header carries the locked flag");
       if (fullscale) begin
