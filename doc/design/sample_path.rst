@@ -184,6 +184,22 @@ jd_downconverter    No bin outside ``sop`` .. ``eop``, bins ascend by one
 
 The capture and the downconverter have no testbench of their own, and the top-level tests exercise them.
 
+Area
+----
+
+The downconverter's sub-modules were synthesized alone with ``JD_DESIGN=<module> make synth`` (ASAP7, hierarchy kept). Each run puts the SDC's port budgets on the sub-module's own ports, and every run met timing at both corners.
+
+================  =======  ===========  =====================================================
+Module            Cells    Area (µm²)   Main contents
+================  =======  ===========  =====================================================
+jd_dc_mixer        22,241      2,824.4  Four sine tables (2,031 cells each), 8 multipliers
+jd_dc_hb1          13,146      2,066.8  16 signed-digit sums
+jd_dc_hb2          21,403      3,509.1  20 signed-digit sums, folded delay lines
+jd_dc_mf          134,743     19,475.3  64 multipliers (1,671 cells each), two adder trees
+================  =======  ===========  =====================================================
+
+The matched filter's multipliers are most of the downconverter, so their partial products carry no sign extension and the adder trees only the growth of each stage.
+
 Limitations
 -----------
 
