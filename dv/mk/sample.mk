@@ -30,14 +30,14 @@ win_pending_irq_ARGS := +seed=45 +test=win_overlap +win_pending=1 +irq_protocol 
 
 RUNS += carrier_shift
 carrier_shift_BUILD := top
-carrier_shift_ARGS := +seed=48 +test=win_overlap +sample_test=carrier_shift +max_cycles=200000
+carrier_shift_ARGS := +seed=48 +test=carrier_shift +max_cycles=200000
 
 RUNS += full_scale_servo
 full_scale_servo_BUILD := top
-full_scale_servo_ARGS := +seed=49 +test=win_overlap +sample_test=full_scale +ref_interval=100000 +rms=12000 \
+full_scale_servo_ARGS := +seed=49 +test=full_scale +ref_interval=100000 +rms=12000 \
 	+trim_gain=24576 +expect_ovr +max_cycles=400000
 
 RUNS += near_full_scale_servo
 near_full_scale_servo_BUILD := top
-near_full_scale_servo_ARGS := +seed=50 +test=win_overlap +sample_test=full_scale +ref_interval=100000 +rms=2300 \
+near_full_scale_servo_ARGS := +seed=50 +test=full_scale +ref_interval=100000 +rms=2300 \
 	+max_cycles=400000

@@ -246,18 +246,12 @@
         model_faded += exp.win_faded;
         model_slack += exp.win_faded_slack;
 
-        // Store what the specification's rule keeps, whatever the model dropped
+        // Keep the retuned pulse's samples for the record checks
         if (k == int'(changed)) begin
           keep_xr = xr;
           keep_xi = xi;
           keep_yr = yr;
           keep_yi = yi;
-          for (int b = int'(unsettled); b < int'(cfg.win_length); b++) begin
-            env.model.rec_xr[b] = xr[b];
-            env.model.rec_xi[b] = xi[b];
-            env.model.rec_yr[b] = yr[b];
-            env.model.rec_yi[b] = yi[b];
-          end
         end
         if (k == 0) continue;
         for (int b = 0; b < int'(cfg.win_length); b++) begin
@@ -491,9 +485,8 @@
       check_run(cfg, pulses, 0);
     endtask
 
-    // Dispatch of the sample-path tests, +sample_test names a test that the main dispatch does not list yet
+    // Dispatch the sample-path tests
     task run_sample_test(string name);
-      void'($value$plusargs("sample_test=%s", name));
       case (name)
         "win_overlap": test_win_overlap();
         "nco_retune": test_nco_retune();
