@@ -105,14 +105,14 @@ Scheduler count less the step                34     Registered, once per step
 Spacing divider                              37     One compare and subtract per cycle for 28 cycles
 ===========================================  =====  ================================================
 
-The slow-corner results below come from ``make synth`` with JD_DESIGN set to the unit, after synthesis with ideal clocks and with inputs and outputs given 30 % of the 1,875 ps period. They were measured before the shared load placement, the shared step adder and the second 10^9 subtraction were added, and the units have not been synthesized since. Neither unit had a failing endpoint. The lead round-up is the worst path of the time base, and none of the other paths above is among the five worst paths of its unit.
+The results below come from ``make synth`` with JD_DESIGN set to the unit, after synthesis with ideal clocks and with inputs and outputs given 30 % of the 1,875 ps period. Neither unit has a failing endpoint at either corner, and both have 67.2 ps of WC hold slack and 30.8 ps of BC hold slack. The cell count is the total of the synthesized hierarchy.
 
-==================  ===============  ===============  ==========================================================
-Unit                WC setup (ps)    BC setup (ps)    Worst WC path
-==================  ===============  ===============  ==========================================================
-jd_time_base        498.4            1001.2           Round-up of the output lead in the step sequence (45 bits)
-jd_pulse_scheduler  377.0            874.5            ``step_i`` port to the first stage of the step's nanoseconds
-==================  ===============  ===============  ==========================================================
+==================  ======  ===============  ===============  ==========================================================
+Unit                Cells   WC setup (ps)    BC setup (ps)    Worst WC path
+==================  ======  ===============  ===============  ==========================================================
+jd_time_base        18,358  303.1            924.1            Step sequence count to the shared load placement register
+jd_pulse_scheduler  19,171  178.3            774.4            Descriptor nanoseconds to the seconds select of ``launch_desc_o``
+==================  ======  ===============  ===============  ==========================================================
 
 The scheduler's grid index is a 48-bit increment. It is enabled from registers only and held at 0 while the scheduler is disarmed, because an enable from the disarm or arm inputs was placed ahead of its carry chain by synthesis and failed by 134 ps.
 
