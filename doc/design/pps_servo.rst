@@ -50,6 +50,8 @@ k + 15     Average updated
 
 One multiplier serves both terms. It forms a 17 x 17 signed product per cycle, the unsigned low half of the 32-bit operand first and the signed high half in the next cycle, so a 16 x 32 product takes two cycles and requests must be at least two cycles apart. The partial products are added, shifted, rounded and saturated in four more stages, with the shift amount carried along. The proportional product is requested in cycle k - 1 from the error that the state machine is deciding on, for every timestamp, because it must be ready before the integrator is updated. It is kept only when the decision is a loop update, and is 0 after a frequency correction. Timestamps are at least eight cycles apart, so a proportional request never meets the integral request of the previous operation, which comes in cycle k + 1. The pair difference is formed from the same early error, which frees the cycle that the second half product costs. At the slow corner a 16 x 16 multiply takes about 1.5 ns, so the multiplier has registered inputs and its output is added in its own stage.
 
+Synthesized alone with ``JD_DESIGN=jd_pps_servo make synth``, the servo has 22,523 cells (28,522 with a multiplier per term) and meets 1.875 ns at the slow corner with 571.4 ps of setup slack before placement, with 30.8 ps of hold slack at the fast corner. The shared multiplier takes 3,233 cells, and the largest unit is now the timestamp front end.
+
 Timestamps are at least eight cycles apart and interval ends at least 533 cycles apart, while the integrator is read at k + 8 and written at k + 9, so two operations never overlap. An assertion checks that a seed or a holdover load never meets an operation in flight.
 
 One 48-bit subtractor takes a term from the integrator in every cycle: the integral term when it is ready and the proportional term otherwise. It therefore gives u of the integrator before the update in cycle k + 8, the new integrator in cycle k + 9 and the word sum of the new integrator in cycle k + 11. The anti-windup test registers whether u lies above the DAC range or below 0, and the integrator update is dropped when u lies above and the integral term is negative, or below and the term is positive. The pair difference is wrapped with one adder as well, because a positive difference can only be too high and a negative one only too low.
