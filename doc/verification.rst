@@ -114,6 +114,73 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - Reset in mid-traffic with a selection on and the partners reset too, and an APB access set up in the first cycle after reset.
    * - ``win_overlap``, ``win_pending``, ``nco_retune_off0``, ``nco_retune_off2``
      - A launch whose window would overlap the previous one, refused and counted, and an NCO increment change with the window at the smallest offsets, with the head bins flagged.
+   * - ``cov_nco``
+     - An NCO increment of 0x3010_0000 applied from pulse 2, whose phase steps through every entry of the sine table, with every trace, record and counter checked against the model.
+   * - ``cov_modes_phase``, ``cov_modes_rate``, ``cov_modes_raw``
+     - One output mode each, with a new set applied at every pulse boundary that steps through gauge lengths 1, 5, 100 and 256, every averaging length, high-pass settings and six selections (including one bin, a partial beat, a stride of 9 and a selection ending on the last bin), with every trace, record and counter checked against the model.
+
+Coverage
+--------
+
+``make test`` builds every bench with ``--coverage-line --coverage-user``, and each run writes its own data file next to its log (``build/runs/NAME.cov.dat``). ``make coverage`` then merges the files of every run listed by the ``dv/mk`` fragments with ``verilator_coverage``, writes the merged data, an lcov file and annotated sources under ``build/coverage``, and prints the report (also kept as ``build/coverage/report.txt``). It fails when the data of a run is missing (a run marked as a known issue that failed is named and left out), when a line of the data cannot be parsed, when the design is below 90 % of lines or of branches, when an exclusion matches nothing, or when a cover point bin has no hits and is not listed as a known zero. Run ``make test coverage``. Any other goal, including the mutant builds, builds the benches without coverage unless you give ``COVERAGE=1``, and ``make run-NAME`` builds with coverage so that a single run refreshes its own data.
+
+Only the RTL counts. ``dv/coverage/coverage.vlt`` turns line coverage off in the testbenches and in ``rtl/sim`` (covergroups there still count), and the report leaves out any other point outside ``rtl``. The coverage build also splits generated functions at 500 statements, because the function that registers the design's coverage points is otherwise too large for gcc to compile in reasonable time. The counting is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Measure
+     - Counted from the merged data
+   * - Line
+     - A source line of the RTL that lies in the statement range of at least one line or branch point. It is hit when any of those points has a count above zero in any run and any bench.
+   * - Branch
+     - Every if arm and else arm (points of type branch), every case item and every arm of an else-if chain (line points marked case or elsif). It is hit when its count is above zero.
+   * - Unit
+     - The files of a top-level unit and its sub-modules, mapped in ``dv/coverage/units.txt``. The time base's counter modules, which the scheduler and the servo also use, count once under the time base, and the reset synchronizer, the RAM wrapper and the shared package count under ``jd_top``. A design file that no line maps fails the report.
+
+Points are merged by file, line and column across the benches, so a module that appears in several benches or instances counts once.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds every exclusion with its reason. An exclusion names a file pattern and a regular expression on the source text (one line, or a region from a begin pattern to an end pattern), never a line number, so it follows the code through edits. The report lists the points that each exclusion removed. A line that a test could reach gets a test, not an exclusion.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the verification plan are covergroups, because ``get_coverage()`` returns 0 under Verilator the report reads their bins from the data files. Covergroups in ``dv/env/jd_coverage.svh`` sample the received traces in the scoreboard and the servo model's state in ``tb_servo``. Monitors in ``dv/coverage/jd_cov_monitors.sv`` are bound to the ports of the control unit, the phase demodulator, the state streamer and the top level in every bench that contains them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Covergroup
+     - Bins
+   * - ``cg_output_mode``
+     - Output mode (phase, strain rate, raw) by gauge length class (1, 2 to 15, 16 to 255, 256) by averaging (1 to 16 bins), from the trace headers.
+   * - ``cg_selection``
+     - Selection start (bin 0 or later), count (1, 2 to 7, whole beats, longer), stride (1, 2 to 7, 8 or more), and a selection that ends on the last bin of the window.
+   * - ``cg_trailer``
+     - Streamer-invalidated (late) bins per trace (none, 1 to 31, 32 or more), faded bins and samples lost to the host.
+   * - ``cg_read_latency``, ``cg_stream_event``
+     - Read latency from AR to the first R beat below 200 ns, in the lower and upper half of 200 ns to 1.5 us, and beyond, and late, skipped, stale and dropped events.
+   * - ``cg_apply_reject``
+     - Every APPLY rejection reason and every ARM refusal reason, as software reads them in APPLY_STATUS, and an ARM refused with reason 0.
+   * - ``cg_servo_state``
+     - Every servo state and every transition of the servo model that the PPS servo section allows.
+   * - ``cg_irq_source``
+     - Every interrupt source, as software reads it set in IRQ_STATUS.
+   * - ``cg_phase_step``
+     - Phase steps within 256 LSB of plus and minus pi, exactly minus pi, small steps, and faded bins, at the demodulator's output.
+   * - ``cg_host_stall``, ``cg_trace_skipped``
+     - Host backpressure inside a trace, across the end of one trace and the start of the next, short and long stalls, and a trace skipped because the host held the stream.
+   * - ``cg_reset_trace``, ``cg_stream_reset``
+     - Reset between traces and in mid-trace, and with reads or writes outstanding on the AXI port.
+   * - ``cg_period_change``
+     - A period register written between traces and in mid-trace, and an APPLY of a new period in mid-trace.
+
+A bin at zero fails ``make coverage`` unless ``dv/coverage/known_zero.txt`` lists it with its reason.
 
 Protocol models and formal
 --------------------------

@@ -11,3 +11,7 @@ cov_modes_rate_ARGS := +seed=62 +test=cov_modes +out_mode=1 +max_cycles=400000
 RUNS += cov_modes_raw
 cov_modes_raw_BUILD := top
 cov_modes_raw_ARGS := +seed=63 +test=cov_modes +out_mode=2 +max_cycles=400000
+
+RUNS += cov_nco
+cov_nco_BUILD := top
+cov_nco_ARGS := +seed=64 +test=cov_nco +max_cycles=200000

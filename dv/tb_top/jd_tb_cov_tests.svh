@@ -65,9 +65,31 @@
       check_pulses(cfg_of, cfg_of.size(), 0, 0);
     endtask
 
+    // An NCO increment whose phase steps through every entry of the sine table, against the model
+    task test_cov_nco();
+      jd_pulse_cfg cfg = base_cfg();
+      jd_pulse_cfg retuned;
+      jd_pulse_cfg cfg_of[$];
+      int unsigned pulses = 6;
+      cfg.win_offset = 0;
+      retuned = cfg.copy();
+
+      // Step the table index by 769 entries of 4,096 per sample, which is odd, so every entry is read
+      retuned.nco_inc = 32'h3010_0000;
+      start_run(cfg, 1.0);
+      apply_after(0, retuned);
+      $display("[%0d] NCO increment 0x%08h from pulse 2", env.cycle, retuned.nco_inc);
+      for (int k = 0; k < int'(pulses); k++) cfg_of.push_back(k < 2 ? cfg : retuned);
+      wait_traces(arm_trace + pulses, 64'(pulses + 3) * 8600);
+      wait_window_end(retuned);
+      drain();
+      check_pulses(cfg_of, pulses, 0, 0);
+    endtask
+
     task run_cov_test(string name);
       case (name)
         "cov_modes": test_cov_modes();
+        "cov_nco": test_cov_nco();
         default: check(0, {"unknown test ", name});
       endcase
     endtask
