@@ -114,6 +114,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - Reset in mid-traffic with a selection on and the partners reset too, and an APB access set up in the first cycle after reset.
    * - ``win_overlap``, ``win_pending``, ``nco_retune_off0``, ``nco_retune_off2``
      - A launch whose window would overlap the previous one, refused and counted, and an NCO increment change with the window at the smallest offsets, with the head bins flagged.
+   * - ``cov_arm_selection``
+     - An ARM of a set whose selection reaches past the window: refused with only the selection bit in the ARM reason, IRQ ARM_REFUSED set and the scheduler not armed. A good set is then armed and its pulses are checked against the model.
    * - ``cov_nco``
      - An NCO increment of 0x3010_0000 applied from pulse 2, whose phase steps through every entry of the sine table, with every trace, record and counter checked against the model.
    * - ``cov_modes_phase``, ``cov_modes_rate``, ``cov_modes_raw``

@@ -16,3 +16,7 @@ RUNS += cov_nco
 cov_nco_BUILD := top
 cov_nco_ARGS := +seed=64 +test=cov_nco +max_cycles=200000
 cov_nco_XFAIL := stored samples of the retuned pulses differ from the model by a rotation, while the phase steps match
+
+RUNS += cov_arm_selection
+cov_arm_selection_BUILD := top
+cov_arm_selection_ARGS := +seed=65 +test=cov_arm_selection +max_cycles=200000

@@ -86,10 +86,50 @@
       check_pulses(cfg_of, pulses, 0, 0);
     endtask
 
+    // An ARM refused for a selection past the window, then a good ARM and its pulses against the model
+    task test_cov_arm_selection();
+      jd_pulse_cfg cfg = base_cfg();
+      jd_pulse_cfg bad = cfg.copy();
+      jd_pulse_cfg cfg_of[$];
+      logic [31:0] status;
+      longint t0_sec, t0_ns;
+      int unsigned pulses = 3;
+      bad.trace_start = cfg.win_length - 8;
+      bad.trace_stride = 3;
+      bad.trace_count = 4;
+      setup_scene(cfg, 1.0);
+      reset_block(8);
+      load_coefficients(0, cfg.gate_bins, 1400.0 * 16.0 / real'(cfg.gate_bins));
+      write_latencies();
+
+      // Refuse the ARM with the selection reason only
+      write_shadow(bad);
+      reg_write(RegCtrl, 32'h1);
+      reg_write(RegIrqStatus, 32'hFFFF_FFFF);
+      reg_write(RegCmd, 32'h1 << CmdArm);
+      reg_poll(RegApplyStatus, 32'h300, 32'h200, 200, "ARM refusal in APPLY_STATUS");
+      reg_read(RegApplyStatus, status);
+      $display("[%0d] ARM of start %0d count %0d stride %0d: APPLY_STATUS 0x%08h", env.cycle, bad.trace_start,
+               bad.trace_count, bad.trace_stride, status);
+      check(status[15:12] == 4'b0100, $sformatf("ARM reason 0x%0h, expected the selection bit", status[15:12]));
+      reg_expect(RegIrqStatus, 32'h1 << IrqArmRefused, 32'h1 << IrqArmRefused);
+      reg_expect(RegStatus, 32'h0, 32'h1 << StatusArmed);
+
+      // Arm the good set and check its pulses
+      write_shadow(cfg);
+      enable_and_arm(20000, t0_sec, t0_ns);
+      for (int k = 0; k < int'(pulses); k++) cfg_of.push_back(cfg);
+      wait_traces(arm_trace + pulses, 64'(pulses + 3) * 8600);
+      wait_window_end(cfg);
+      drain();
+      check_pulses(cfg_of, pulses, 0, 0);
+    endtask
+
     task run_cov_test(string name);
       case (name)
         "cov_modes": test_cov_modes();
         "cov_nco": test_cov_nco();
+        "cov_arm_selection": test_cov_arm_selection();
         default: check(0, {"unknown test ", name});
       endcase
     endtask

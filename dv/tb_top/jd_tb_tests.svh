@@ -1292,7 +1292,7 @@
         "reset_early_access": test_reset_early_access();
         "irq": test_irq();
         "win_overlap", "nco_retune": run_sample_test(name);
-        "cov_modes", "cov_nco": run_cov_test(name);
+        "cov_modes", "cov_nco", "cov_arm_selection": run_cov_test(name);
         default: check(0, {"unknown test ", name});
       endcase
     endtask
