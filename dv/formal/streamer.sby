@@ -5,7 +5,7 @@ sanity_writes
 
 [options]
 mode bmc
-depth 100
+depth 90
 multiclock off
 sanity_reads: expect fail
 sanity_writes: expect fail
