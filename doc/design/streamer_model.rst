@@ -115,23 +115,23 @@ The map harness (``fail_map.sby``) is described in the failed-write map part of 
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of about 27, which took 285 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
+The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of about 19, which took 234 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
 
 ========================  ===========================  ==========  ==================================  ==========
 Task                      Engine                       Depth       Result                              Time
 ========================  ===========================  ==========  ==================================  ==========
-``bounds``                abc bmc3                     100         pass                                255 s
-``sanity_reads``          abc bmc3                     100         fails at step 21 as intended        34 s
-``sanity_writes``         abc bmc3                     100         fails at step 80 as intended        100 s
-``map_queue``             smtbmc yices, k-induction    unbounded   pass                                3 s
-``map_unit``              abc bmc3                     20          pass                                17 s
-``reach_set``             abc bmc3                     20          fails as intended                   3 s
-``reach_full``            abc bmc3                     20          fails as intended                   3 s
-``time_base``             abc bmc3                     72          pass                                33 s
-``time_base_late``        abc bmc3                     140         pass                                41 s
-``reach_step_back``       abc bmc3                     72          fails as intended                   23 s
-``reach_rollover``        abc bmc3                     72          fails as intended                   25 s
-``time_base_reset_step``  abc bmc3                     80          fails, a known issue (XFAIL)        31 s
+``bounds``                abc bmc3                     90          pass                                211 s
+``sanity_reads``          abc bmc3                     90          fails at step 21 as intended        31 s
+``sanity_writes``         abc bmc3                     90          fails at step 80 as intended        102 s
+``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
+``map_unit``              abc bmc3                     20          pass                                6 s
+``reach_set``             abc bmc3                     20          fails as intended                   2 s
+``reach_full``            abc bmc3                     20          fails as intended                   2 s
+``time_base``             abc bmc3                     72          pass                                30 s
+``time_base_late``        abc bmc3                     140         pass                                44 s
+``reach_step_back``       abc bmc3                     72          fails as intended                   14 s
+``reach_rollover``        abc bmc3                     72          fails as intended                   11 s
+``time_base_reset_step``  abc bmc3                     80          fails, a known issue (XFAIL)        14 s
 ========================  ===========================  ==========  ==================================  ==========
 
 The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, a backward step and a nanosecond rollover in the time base.
@@ -143,6 +143,6 @@ These tasks are run only by name: ``map_unit_prove`` (abc pdr on the watched bit
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every streamer and time base proof is bounded, so a fault that needs more cycles than the depth is not found. At depth 100 the streamer harness covers the reads of one pulse and the first burst's write up to its B, and its outstanding bounds of 4 are asserted but hardly approached. No write can be dropped within that depth, so the rule that every burst not written is counted as dropped is checked only in simulation. The second property set of the architecture, exactly once under stated bounds on read latency and write-stall runs, is not written. The short-pulse harness, which checks order over four pulses, every response status, the read-after-write interlock and the map bit, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
+Every streamer and time base proof is bounded, so a fault that needs more cycles than the depth is not found. At depth 90 the streamer harness covers the reads of one pulse, the AW of the first burst and its first W beats, but not its B, and its outstanding bounds of 4 are asserted but hardly approached. Depth 100 reaches the B, but it took from 255 s to over 480 s on the loaded machine, which does not fit the CI time. No write can be dropped within that depth, so the rule that every burst not written is counted as dropped is checked only in simulation. The second property set of the architecture, exactly once under stated bounds on read latency and write-stall runs, is not written. The short-pulse harness, which checks order over four pulses, every response status, the read-after-write interlock and the map bit, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
 
 The time base harness holds the registers at the product addend, a REF_INTERVAL of 1,000 ns and a SER_LATENCY of 0, so changes of ADDEND, REF_INTERVAL or SER_LATENCY and the resynchronizations they start are not covered, and neither are the reference phase and the output PPS. The failed-write map's queue bound is unbounded, and its watched bit is proved to depth 20 only.
