@@ -69,50 +69,30 @@ module jd_time_base_formal (
     prev_time_q <= time_now;
   end
 
-  // Mark the start and the end of the first resynchronization after reset
-  logic started_q;
-  logic ended_q;
+  // Count the first cycles after reset
+  logic [6:0] age_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      started_q <= 1'b0;
-      ended_q   <= 1'b0;
-    end else begin
-      if (step_busy) started_q <= 1'b1;
-      if (started_q && !step_busy) ended_q <= 1'b1;
+      age_q <= '0;
+    end else if (age_q != 7'd127) begin
+      age_q <= age_q + 7'd1;
     end
   end
-
-  function automatic logic in_range(step_t request);
-    return (request.ns < 31'sd1_000_000_000) && (request.ns > -31'sd1_000_000_000);
-  endfunction
 
   // Hold software steps until taken, leave servo steps free
   always_comb begin
     if (rst_n) begin
       if (prev_valid_q && sw_step_q.valid) begin
-        if (busy_q)
+        if (busy_q) begin
           assume (sw_step_i == sw_step_q);
-          else assume (!sw_step_i.valid);
+        end else begin
+          assume (!sw_step_i.valid);
+        end
       end
-`ifndef RESET_STEP
-      // Keep out-of-range requests away from the reset resynchronization, where they fail
-      if (!started_q) assume (!(sw_step_i.valid && !in_range(sw_step_i)));
-      if (!started_q) assume (!(servo_step_i.valid && !in_range(servo_step_i)));
-`endif
-`ifndef NS_CARRY
-      // Take steps above 999,999,000 ns only when taken at once far from a rollover, because near
-      // one they can leave the nanoseconds at 10^9 or more
-      if (sw_step_i.valid && (time_now.ns >= 30'd999_000_000)) begin
-        assume (sw_step_i.ns <= 31'sd999_999_000);
-      end
-      if (servo_step_i.valid && (step_busy || sw_step_i.valid || (time_now.ns >= 30'd999_000_000))) begin
-        assume (servo_step_i.ns <= 31'sd999_999_000);
-      end
-`endif
 `ifdef LATE
-      // Send no request until the reset resynchronization has ended
-      if (!ended_q) assume (!sw_step_i.valid && !servo_step_i.valid);
+      // Send no request until the reset resynchronization has ended, 67 cycles after reset
+      if (age_q < 7'd70) assume (!sw_step_i.valid && !servo_step_i.valid);
 `endif
     end else begin
       assume (!sw_step_i.valid && !servo_step_i.valid);

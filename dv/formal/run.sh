@@ -36,22 +36,18 @@ declare -A file_of=(
   [time_base]=time_base.sby
   [time_base_prove]=time_base.sby
   [time_base_late]=time_base.sby
-  [time_base_reset_step]=time_base.sby
-  [time_base_ns_carry]=time_base.sby
   [reach_step_back]=time_base.sby
   [reach_rollover]=time_base.sby
+  [reach_late_step]=time_base.sby
 )
 # Tasks that fail on a listed known issue: a counterexample is reported as XFAIL, and any other
 # outcome than a counterexample or a pass is still a failure
-declare -A known_issue=(
-  [time_base_reset_step]="an out-of-range step request at reset exit sends the time back to 0"
-  [time_base_ns_carry]="a step near 10^9 ns taken close to a rollover leaves the nanoseconds at 10^9 or more"
-)
+declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proofs (map_unit_prove,
-# time_base_prove) and the short-pulse streamer harness, which do not finish within the limit, and
-# time_base_ns_carry, whose counterexample takes about 9 to 17 minutes. The longest go first.
-order=(bounds time_base_late time_base sanity_writes time_base_reset_step reach_rollover sanity_reads
-  reach_step_back map_unit map_queue reach_set reach_full)
+# time_base_prove) and the short-pulse streamer harness, which do not finish within the limit. The
+# longest go first.
+order=(bounds time_base_late time_base sanity_writes reach_rollover sanity_reads reach_step_back
+  reach_late_step map_unit map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else
