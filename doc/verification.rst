@@ -118,7 +118,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
 Protocol models and formal
 --------------------------
 
-``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the SymbiYosys proofs of the state streamer, its failed-write map and the time base, at small sizes set by parameters of the same RTL. The map's queue bound is proved unbounded by k-induction, and the other tasks are bounded, with each depth stated. A task that fails, stays undecided, times out or leaves no result fails the target, and a counterexample on a listed known issue is reported as XFAIL. Every proved property also runs in simulation as a concurrent assertion, in the streamer's RTL and, for the time base, in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. The streamer model section of the design document gives the sizes, properties, engines, depths, results and times.
+``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the SymbiYosys proofs of the state streamer, its failed-write map and the time base, at small sizes set by parameters of the same RTL. The map's queue bound is proved unbounded by k-induction, and the other tasks are bounded, with each depth stated. A task that fails, stays undecided, times out or leaves no result fails the target. Every proved property also runs in simulation as a concurrent assertion, in the streamer's RTL and, for the time base, in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. The streamer model section of the design document gives the sizes, properties, engines, depths, results and times.
 
 Mutants
 -------

@@ -93,7 +93,7 @@ The models do not contain record data, addresses or the state base, so a change 
 Formal proofs of the RTL
 ------------------------
 
-``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480, the time that CI gives the whole target). It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
+``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480, the time that CI gives the whole target). It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script, and none is listed now. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
 
 The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness. The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only.
 
@@ -115,28 +115,28 @@ The map harness (``fail_map.sby``) is described in the failed-write map part of 
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of about 19, which took 234 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
+The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of about 19, which took 159 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
 
 ========================  ===========================  ==========  ==================================  ==========
 Task                      Engine                       Depth       Result                              Time
 ========================  ===========================  ==========  ==================================  ==========
-``bounds``                abc bmc3                     90          pass                                211 s
-``sanity_reads``          abc bmc3                     90          fails at step 21 as intended        31 s
-``sanity_writes``         abc bmc3                     90          fails at step 80 as intended        102 s
+``bounds``                abc bmc3                     90          pass                                158 s
+``sanity_reads``          abc bmc3                     90          fails at step 21 as intended        25 s
+``sanity_writes``         abc bmc3                     90          fails at step 80 as intended        79 s
 ``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
 ``map_unit``              abc bmc3                     20          pass                                6 s
 ``reach_set``             abc bmc3                     20          fails as intended                   2 s
-``reach_full``            abc bmc3                     20          fails as intended                   2 s
-``time_base``             abc bmc3                     72          pass                                30 s
-``time_base_late``        abc bmc3                     140         pass                                44 s
-``reach_step_back``       abc bmc3                     72          fails as intended                   14 s
-``reach_rollover``        abc bmc3                     72          fails as intended                   11 s
-``time_base_reset_step``  abc bmc3                     80          fails, a known issue (XFAIL)        14 s
+``reach_full``            abc bmc3                     20          fails as intended                   1 s
+``time_base``             abc bmc3                     72          pass                                8 s
+``time_base_late``        abc bmc3                     140         pass                                12 s
+``reach_step_back``       abc bmc3                     72          fails as intended                   8 s
+``reach_rollover``        abc bmc3                     72          fails as intended                   5 s
+``reach_late_step``       abc bmc3                     140         fails as intended                   11 s
 ========================  ===========================  ==========  ==================================  ==========
 
-The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, a backward step and a nanosecond rollover in the time base.
+The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, a backward step, a nanosecond rollover and a step after the reset resynchronization in the time base.
 
-``time_base`` lets every request through from the first cycle after reset, so it covers a step that starts with the reset resynchronization (its J is about cycle 68) and requests held while that resynchronization runs. ``time_base_late`` sends the first request only after the reset resynchronization has ended and reaches the J of that step and the rollovers after it. Two cases fail and are left out of both by assumption. An out-of-range request (nanoseconds of 10^9 or more in magnitude) taken before or with the start of the reset resynchronization sets the time back to 0 at J, which ``time_base_reset_step`` shows. A step of close to 10^9 ns taken when the time is close to a seconds rollover leaves the nanoseconds at 10^9 or more, which ``time_base_ns_carry`` shows at step 131 (run by name, 9 to 17 minutes on the loaded machine). Both are listed as known issues of the time base.
+``time_base`` lets every request through from the first cycle after reset, so it covers a step requested with the reset resynchronization (its J is about cycle 68) and requests held while that resynchronization runs. ``time_base_late`` sends the first request 70 cycles after reset, when the reset resynchronization has ended, and ``reach_late_step`` shows that the step of such a request takes effect within its depth. A second step whose J falls after about cycle 131, for example one taken at the end of a step made at reset exit, is beyond both depths. At depth 140 without the late start the task had not finished step 134 after about 2 minutes. Neither task restricts the step amount. Two faults that the first form of this harness found were fixed in the time base: an out-of-range request taken at reset exit set the time back to 0, and a step of close to 10^9 ns taken close to a seconds rollover left the nanoseconds at 10^9 or more.
 
 These tasks are run only by name: ``map_unit_prove`` (abc pdr on the watched bit) was stopped undecided after about 7 minutes at frame 20, ``time_base_prove`` (abc pdr) was stopped undecided at a 600 s limit, and the short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
 
