@@ -47,6 +47,8 @@ half=$((count / 2))
 } > "$work/drawn"
 
 [ -f "$table" ] || printf 'id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
-next=$(( $(grep -c -v '^id' "$table" || true) + 1 ))
+# Number new rows after the highest id, because rows whose line is gone leave gaps
+last=$(tail -n +2 "$table" | cut -f1 | tr -dc '0-9\n' | sort -n | tail -n 1)
+next=$(( 10#${last:-0} + 1 ))
 python3 "$here/mutant_apply.py" draw "$work/drawn" "$next" >> "$table"
 echo "mutant_draw: $(grep -c -v '^id' "$table" || true) rows in $table"
