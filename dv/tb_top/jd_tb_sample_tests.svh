@@ -54,8 +54,11 @@
       write_latencies();
       write_shadow(cfg);
 
-      // Set the addend to 1.905669 or 1.9125 ns before arming, because it cannot change while armed
+      // Set the addend to 1.905669 or 1.9125 ns before arming, because it cannot change while armed.
+      // Wait out each resynchronization first, because an addend write is refused while STEP_BUSY is set.
+      reg_poll(RegStatus, 32'h1 << 10, 0, 2000, "STATUS.STEP_BUSY before the addend");
       reg_write(RegAddendNs, 1);
+      reg_poll(RegStatus, 32'h1 << 10, 0, 2000, "STATUS.STEP_BUSY before the addend fraction");
       reg_write(RegAddendFrac, pending_case ? 32'hE999_999A : 32'hE7D9_F296);
       reg_write(RegIrqStatus, 32'hFFFF_FFFF);
       reg_write(RegCntWinOverlap, 0);
