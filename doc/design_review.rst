@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The last column names the test or run that covers the case. A run named there is a ``make test`` run unless another target is given, and its result is in the README.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The cases R4-1 to R4-9 came from the servo, sample-path, formal and coverage work that followed, and R4-5 replaces the rule of R3-2. The last column names the test or run that covers the case. A run named there is a ``make test`` run unless another target is given, and its result is in the README.
 
 .. list-table::
    :header-rows: 1
@@ -142,3 +142,48 @@ The architecture was reviewed before design work by reviewers who had only the r
      - medium
      - Writes to these registers are refused with PSLVERR while the scheduler is armed or an ARM is in progress.
      - ``armed_latency``, ``regs_unit``
+   * - R4-1
+     - After a 15 ns reference phase jump at +2 ppm the proportional term held the DAC word at its rail, and the integrator kept integrating, so the loop overshot by 1.3 ns when it came off the rail.
+     - medium
+     - Conditional integration: the integrator is held when the unsaturated word lies beyond a rail and the update would push it further.
+     - ``servo_windup``
+   * - R4-2
+     - The reference returned after a holdover and was lost again before the acquisition pair was complete, and REF_LOST stayed 0.
+     - medium
+     - While HOLDOVER is set, missing intervals are counted during acquisition too, and the loss count enters holdover as it does from TRACK, with REF_LOST, the counter and the interrupt.
+     - ``servo_second_loss``, ``loop_ref_loss_twice``
+   * - R4-3
+     - A commanded sub-second step or a write to REF_INTERVAL, SER_LATENCY, DES_LATENCY or ADDEND under a running loop was taken for a phase error, and an ADDEND write during a step with the scheduler disarmed made the step wrong.
+     - medium
+     - These writes are refused with PSLVERR and their reasons are kept in WRITE_REFUSAL. A whole-second step is taken under a running loop and leaves its lock and DAC word alone.
+     - ``loop_write_rules``, ``loop_whole_step``, ``servo_whole_second``, ``regs_top``
+   * - R4-4
+     - A reference timestamp that arrived in the cycle of an interval end stopped the simulation on the servo's own step assertion.
+     - low
+     - The assertion was stricter than the specification and now follows the interval rule.
+     - ``servo_edge_at_end``, ``servo_edge_before_end``
+   * - R4-5
+     - After an NCO increment change, bins 0 to 26 stored zero samples even when the window started late enough for the filters to settle, so clean bins were reported faded.
+     - low
+     - Only the bins whose samples precede the filters' settling after the change (c_0 + 2b - 53 < c_N) get zero samples.
+     - ``nco_retune_off0``, ``nco_retune_off2``, ``nco_retune_off60``, ``nco_retune_off120``
+   * - R4-6
+     - A step request taken in the first three cycles after reset loaded a time behind the running one, so the time moved backward without a commanded step.
+     - high
+     - STEP_BUSY is 1 in the first three cycles after reset, and no step sequence starts before the addend has reached its last delay register.
+     - ``make formal`` (``time_base``)
+   * - R4-7
+     - A step of nearly 10^9 ns taken close to a seconds rollover left the nanoseconds at 1,000,000,003.
+     - high
+     - The step sequence subtracts 10^9 up to twice and carries into the seconds.
+     - ``make formal`` (``time_base``, ``time_base_late``)
+   * - R4-8
+     - Back-to-back dropped write bursts could fill the failed-write map's four-entry update queue, whose bound rested on an assumption that drops are spaced apart.
+     - medium
+     - The write side starts a burst only 32 records after the previous one, so drops reach the map at least 32 cycles apart, with an assertion.
+     - ``make formal`` (``map_queue``, unbounded), ``streamer_dr3_awready``
+   * - R4-9
+     - The formal harnesses read the RTL with SYNTHESIS defined, so none of the streamer's and the map's own assertions took part in the proofs.
+     - medium
+     - The formal scripts undefine SYNTHESIS, so the one-expression RTL assertions are proved with the harnesses.
+     - ``make formal``
