@@ -15,9 +15,14 @@ Command                                     Result
 ``make synth JD_DESIGN=jd_phase_demod``     The same for one unit, named by its module
 ``make pnr``                                Every unit in turn, from synthesis to the finished layout
 ``make pnr JD_DESIGN=jd_phase_demod``       The layout of one unit
+``make pnr-summary``                        One line per laid-out unit: routed, DRC count, slacks, cells
+``make gate-reset``                         The synthesized ``jd_top`` in Icarus, from an unknown state
+``make gate-smoke``                         The synthesized ``jd_top`` in ``tb_top``, test ``top_smoke``
 ==========================================  ===============================================================
 
 ``JD_DESIGN`` can hold a list of module names, which are run one after the other. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing.
+
+``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself.
 
 Layout takes far longer than synthesis. The phase demodulator (40,715 cells) needed 1.0 GB in placement and more than 12 GB in detailed routing, so you should run only one layout at a time on a shared machine.
 
@@ -56,7 +61,7 @@ Results
 Synthesis of each unit
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every row was measured with ``make synth JD_DESIGN=<unit>`` on an earlier version of the RTL, before the failed-write map moved into a macro, the PPS servo loop was added and the time base, scheduler, packer and control were changed, so the rows of those units are out of date. The whole-design run below covers the current RTL. The timing is taken on the synthesized netlist with an ideal clock and without wire parasitics, so it is an early figure and not a sign-off result. Slacks are in picoseconds, a negative slack fails, and the number of failing endpoints is given in parentheses. The last column is the worst WC setup slack between two registers, which leaves out the port budgets.
+Every row was measured with ``make synth JD_DESIGN=<unit>`` on an earlier version of the RTL, before the failed-write map moved into a macro, the PPS servo loop was added and the time base, scheduler, packer and control were changed, so the rows of those units are out of date. The whole-design run below is more recent. The timing is taken on the synthesized netlist with an ideal clock and without wire parasitics, so it is an early figure and not a sign-off result. Slacks are in picoseconds, a negative slack fails, and the number of failing endpoints is given in parentheses. The last column is the worst WC setup slack between two registers, which leaves out the port budgets.
 
 ==================  ======  ==========  ==================  ========  =======  ========  ==========  =============
 Unit                Cells   Area (µm²)  Macros              WC setup  WC hold  BC setup  BC hold     WC reg to reg
@@ -109,39 +114,88 @@ No endpoint fails setup or hold at either corner after the clock tree, so the to
 Synthesis of the whole design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. It took 50 min 12 s beside other jobs. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken as for the units.
+``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The run below took 133 min 20 s on two threads beside other jobs. It is of the RTL before this release's area changes to the time base, pulse scheduler, PPS servo and control and its fixes in the sample path and streamer. The timing is taken as for the units.
 
-==================  =======  ==================================================================
-Unit                Cells    Worst slow-corner setup slack from its registers (ps)
-==================  =======  ==================================================================
-jd_downconverter    206,069  +241.8 (matched filter multiplier to adder tree)
-jd_phase_demod      41,921
-jd_state_streamer   37,583
-jd_pps_servo        28,013   +264.9 (integrator multiplier)
-jd_time_base        23,656
-jd_control          22,130
-jd_pulse_scheduler  20,453   -855.2 on 16 endpoints, then +149.0 (multiples to countdown)
-jd_gauge_filter     12,666
-jd_adc_capture      10,660
-jd_trace_packer     10,503
-top level           494
-jd_top              414,148  -120,058 on the same 16 endpoints, +149.0 on every other path
-==================  =======  ==================================================================
+=========  ===========  ===================
+Check      Worst slack  Failing endpoints
+=========  ===========  ===================
+WC setup   +138.5 ps    0
+WC hold    +47.8 ps     0
+BC setup   +1,036.2 ps  0
+BC hold    -1.9 ps      304
+=========  ===========  ===================
 
-A blank slack is at least +290.6 ps, the slack of the twelfth worst endpoint of the design. The 16 failing endpoints are the scheduler's second residual register, which was left out of the reset branch of its stage. Synthesis therefore gave it an enable from the reset synchronizer, whose net has 21,041 loads and no buffer before placement. The register is now reset with its stage, and the scheduler alone then meets the clock at the slow corner with +19.7 ps. The whole design has not been synthesized again since. At the slow corner hold is +47.8 ps, and at the fast corner setup is +1,070.1 ps on every path but the 16 and hold is -1.9 ps on 304 macro data pins, as described for the units above.
+The worst WC setup path between two registers is the same +138.5 ps path, and no path runs from an input straight to an output. The table below gives each unit's cells, including its macros, and the worst slack of the endpoints inside it. A WC setup slack of "over +400" means that no endpoint of the unit is below +400 ps.
+
+==================  =======  ======  ====================================================  =======================
+Unit                Cells    Macros  WC setup, worst (ps)                                  BC hold, worst (ps)
+==================  =======  ======  ====================================================  =======================
+jd_downconverter    206,065  1       +241.8 (matched filter multiplier to adder tree)      +2.4
+jd_phase_demod      41,920           over +400                                             +30.8
+jd_state_streamer   37,580   4       over +400                                             -1.9 on 256 endpoints
+jd_pps_servo        28,009           +264.9 (integrator multiplier)                        +30.8
+jd_time_base        23,655           over +400                                             +30.8
+jd_control          22,129           over +400                                             +30.8
+jd_pulse_scheduler  20,482           +138.5 (multiples to countdown)                       +30.8
+jd_gauge_filter     12,665   1       over +400                                             -1.7 on 48 endpoints
+jd_adc_capture      10,659           over +400                                             +30.8
+jd_trace_packer     10,502   1       over +400                                             +10.3
+top level           512
+jd_top              414,178  7       +138.5                                                -1.9 on 304 endpoints
+==================  =======  ======  ====================================================  =======================
+
+The cell counts are from ``synth_stat.txt``. The per-unit slacks were read from the synthesized database with the same corners and constraints as ``jd_timing_synth.txt``, grouped by the hierarchy of each endpoint. Every failing endpoint is a data pin of a fakeram macro at the fast corner:
+
+* In the state streamer, the write buffer register (``bwr_q``) drives the data pins of the write buffer macro directly, at -1.9 ps on all 256 bits.
+* In the gauge filter, the delayed phase and step registers (``phase2_q``, ``step2_q``) drive the data pins of the delay line macro, at down to -1.7 ps on 48 bits.
+
+As described for the units above, the macro's hold time is longer than the clock-to-output delay of a fast-corner flip-flop under an ideal clock. These paths are left to the hold repair after clock tree synthesis. In the routed trace packer, whose FIFO macro is also driven straight from registers, no endpoint fails hold at either corner.
+
+A second run on the final RTL was started with ``make synth`` after the area changes had been merged. Its result is given below when it has finished.
+
+Layout of the units
+~~~~~~~~~~~~~~~~~~~
+
+Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four threads, and the figures come from ``make pnr-summary``. Slacks are in picoseconds, with propagated clocks and extracted parasitics.
+
+================  ======  ===  ========  =======  ========  =======  ======  ======
+Unit              Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros
+================  ======  ===  ========  =======  ========  =======  ======  ======
+jd_trace_packer   yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1
+================  ======  ===  ========  =======  ========  =======  ======  ======
+
+The trace packer met every check at the first attempt, so no second attempt was made. The layout took 2 h 18 min in all, of which 23 min was global routing and 87 min detailed routing, at a peak of 6.3 GB. The router started with 2,461 violations and cleared them in four passes. The flow inserted 1,518 hold buffers after the clock tree and then found no hold violation with global-route parasitics. The corner report of the clock tree stage, which estimates parasitics from placement, still showed hold failing by up to 10.6 ps at WC on five flip-flops fed from the ``gf_i`` input port. These paths pass in the routed layout. A unit laid out alone has a clock insertion delay (261 ps at WC here) far above its 93.75 ps minimum input delay, so its input paths need such buffers, and the full design would need fewer. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
+
+The layout was of the RTL before this release's area changes. The packer's own RTL is the same in the final tree, and the RAM wrapper only gained a branch for shapes that have no macro, which the packer does not use.
 
 Layout of the time base
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make pnr JD_DESIGN=jd_time_base`` finished on two threads in about three hours, of which 1 h 41 min was detailed routing, with every net routed and no DRC violation left by the router. With propagated clocks and extracted parasitics the slow corner has setup +235.0 ps and hold +39.4 ps, and the fast corner setup +916.5 ps and hold +27.6 ps. The layout was of the time base before this release's changes to its step requests and seconds register.
 
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+Both checks take the netlist that ``make synth`` writes (``1_2_yosys.v``, the last netlist of synthesis, which the flow reads back into its database) and the PDK's RVT cell models. The fakeram macros use the project's own simulation models. The netlist is simulated as it is, without timing.
+
+``make gate-reset`` builds ``dv/gate/tb_gate_reset.sv`` around the netlist in Icarus, where every flip-flop and macro word starts unknown. It holds ``rst_ni`` low for 20 cycles and expects every VALID, ``pready_o``, ``launch_ser_o`` and ``pps_out_ser_o`` to be 0 from the first clock edge on. It then releases reset and checks after each of the next 400 cycles that no control output is unknown. The control outputs are ``pready_o``, ``pslverr_o``, every AXI4 VALID and READY that the block drives, ``m_axis_tvalid_o``, ``irq_o``, the three DAC pins, ``launch_ser_o`` and ``pps_out_ser_o``. Last, ``pready_o`` must be high. The check was also run on a copy of the netlist in which the reset synchronizer's two flip-flops had their reset input tied off, as a deliberate test fault, and it failed there with every control output unknown from the first cycle.
+
+``make gate-smoke`` builds ``tb_top`` around the netlist in Verilator and runs ``top_smoke`` with the arguments of ``make test``. It starts from random initial state, as the RTL runs do. The bench names no signal inside ``jd_top``, so only the RTL file list, the time base's bound assertions and the coverage monitors are left out (``dv/builds/gate_top.f``).
+
+===================  ===================================  ===========================================
+Target               Netlist                              Result
+===================  ===================================  ===========================================
+``make gate-reset``  First whole-design synthesis above   Passed, 0 errors in 20 + 400 cycles
+``make gate-smoke``  First whole-design synthesis above   Running, see the checks not run
+===================  ===================================  ===========================================
+
 Checks not run
 ~~~~~~~~~~~~~~
 
 The following checks were not run, or did not complete, and none of them counts as passed.
 
-* The whole design has not been synthesized again after the scheduler's residual register was reset.
-* ``make pnr`` finished on the time base only, on its earlier version. The phase demodulator's layout was stopped in detailed routing, and the other eight units were not laid out.
-* The synthesized netlist was not simulated, neither with a top-level test nor from an unknown state in Icarus.
+* The second whole-design synthesis, on the final RTL, had not finished. The figures above are of the RTL before the area changes, and so are the gate-level results.
+* ``make pnr`` was run on the trace packer and the ADC capture in this release. The other eight units have no layout of the final RTL. The time base layout above is of an earlier version, and the phase demodulator's layout was stopped in detailed routing.
+* ``make gate-smoke`` had not finished building.
 
 The PDK's FF libraries do not have every timing arc of the SS libraries for some XOR2, XNOR2 and half-adder cells, and OpenSTA warns about it when both corners are loaded. The BC figures of paths through these cells have not been checked in any other way.
