@@ -108,6 +108,19 @@ synth:
 pnr:
 	bash syn/flow.sh pnr $(BUILD)/syn
 
+# Summarize the unit layouts and simulate the netlist of make synth
+.PHONY: pnr-summary gate-reset gate-smoke
+GATE_NETLIST := $(BUILD)/syn/jd_top/results/asap7/jd_top/base/1_2_yosys.v
+
+pnr-summary:
+	python3 syn/pnr_summary.py $(BUILD)/syn
+
+gate-reset:
+	bash syn/gate.sh reset $(GATE_NETLIST) $(BUILD)/gate/reset
+
+gate-smoke:
+	bash syn/gate.sh smoke $(GATE_NETLIST) $(BUILD)/gate/smoke
+
 clean:
 	rm -rf $(BUILD)
 
