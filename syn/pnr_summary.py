@@ -50,6 +50,9 @@ def summarize(build, unit):
     reports = base / "reports/asap7" / unit / "base"
     results = base / "results/asap7" / unit / "base"
 
+    if not base.is_dir():
+        raise ReportError("no layout in this build")
+
     # The flow's detailed route stops before writing its database when a net is unrouted
     routed = (results / "5_2_route.odb").is_file() and (results / "6_final.odb").is_file()
     if not routed:
