@@ -76,9 +76,13 @@ $(foreach b,$(BUILDS),$(eval $(call build_rule,$(b))))
 FORCE:
 
 # Run every test; known-issue runs are reported but do not fail the target
+# Start the runs that have a longer time limit first, because they set the length of make test
+SLOW_RUNS = $(foreach run,$(RUNS),$(if $($(run)_TIMEOUT),$(run)))
+ORDERED_RUNS = $(SLOW_RUNS) $(filter-out $(SLOW_RUNS),$(RUNS))
+
 test:
 	@rm -rf $(BUILD)/runs && mkdir -p $(BUILD)/runs
-	@$(MAKE) --no-print-directory -j$(JOBS) CHAIN_RUNS=1 COVERAGE=$(COVERAGE) $(addprefix $(BUILD)/runs/,$(addsuffix .result,$(RUNS)))
+	@$(MAKE) --no-print-directory -j$(JOBS) CHAIN_RUNS=1 COVERAGE=$(COVERAGE) $(addprefix $(BUILD)/runs/,$(addsuffix .result,$(ORDERED_RUNS)))
 	@bash dv/scripts/summary.sh $(BUILD)/runs $(RUNS)
 
 define run_recipe

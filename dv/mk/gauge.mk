@@ -24,11 +24,13 @@ hostbp_ARGS := +seed=24 +test=hostbp +max_cycles=300000
 # 10^4 and are run by name only (make run-dr8_k10_long).
 RUNS += dr8_k10
 dr8_k10_BUILD := gauge
+dr8_k10_TIMEOUT := 3000
 dr8_k10_ARGS := +seed=25 +test=dr8 +hp_k=10 +pulses=2000 +max_cycles=12000000
 dr8_k10_POST := python3 dv/scripts/check_highpass.py $$dir/$$name
 
 RUNS += dr8_k16
 dr8_k16_BUILD := gauge
+dr8_k16_TIMEOUT := 3000
 dr8_k16_ARGS := +seed=26 +test=dr8 +hp_k=16 +pulses=2000 +max_cycles=12000000
 dr8_k16_POST := python3 dv/scripts/check_highpass.py $$dir/$$name
 
