@@ -162,11 +162,16 @@ Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four threads,
 Unit              Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros
 ================  ======  ===  ========  =======  ========  =======  ======  ======
 jd_trace_packer   yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1
+jd_adc_capture    yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0
 ================  ======  ===  ========  =======  ========  =======  ======  ======
 
-The trace packer met every check at the first attempt, so no second attempt was made. The layout took 2 h 18 min in all, of which 23 min was global routing and 87 min detailed routing, at a peak of 6.3 GB. The router started with 2,461 violations and cleared them in four passes. The flow inserted 1,518 hold buffers after the clock tree and then found no hold violation with global-route parasitics. The corner report of the clock tree stage, which estimates parasitics from placement, still showed hold failing by up to 10.6 ps at WC on five flip-flops fed from the ``gf_i`` input port. These paths pass in the routed layout. A unit laid out alone has a clock insertion delay (261 ps at WC here) far above its 93.75 ps minimum input delay, so its input paths need such buffers, and the full design would need fewer. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
+Both units met every check at the first attempt, so no second attempt was made.
 
-The layout was of the RTL before this release's area changes. The packer's own RTL is the same in the final tree, and the RAM wrapper only gained a branch for shapes that have no macro, which the packer does not use.
+The trace packer layout took 2 h 18 min in all, of which 23 min was global routing and 87 min detailed routing, at a peak of 6.3 GB. The router started with 2,461 violations and cleared them in four passes. The flow inserted 1,518 hold buffers after the clock tree and then found no hold violation with global-route parasitics. The corner report of the clock tree stage, which estimates parasitics from placement, still showed hold failing by up to 10.6 ps at WC on five flip-flops fed from the ``gf_i`` input port. These paths pass in the routed layout. A unit laid out alone has a clock insertion delay (261 ps at WC here) far above its 93.75 ps minimum input delay, so its input paths need such buffers, and the full design would need fewer. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
+
+The packer layout was of the RTL before this release's area changes. The packer's own RTL is the same in the final tree, and the RAM wrapper only gained a branch for shapes that have no macro, which the packer does not use.
+
+The ADC capture layout is of the final RTL. It took 28 min in all, of which 17 min was detailed routing, at a peak of 4.3 GB. The flow inserted 237 hold buffers after the clock tree. The router cleared its 1,625 first-pass violations in six passes. The core is 3,376 µm² at 42 % utilization.
 
 Layout of the time base
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -195,7 +200,7 @@ Checks not run
 The following checks were not run, or did not complete, and none of them counts as passed.
 
 * The second whole-design synthesis, on the final RTL, had not finished. The figures above are of the RTL before the area changes, and so are the gate-level results.
-* ``make pnr`` was run on the trace packer and the ADC capture in this release. The other eight units have no layout of the final RTL. The time base layout above is of an earlier version, and the phase demodulator's layout was stopped in detailed routing.
+* ``make pnr`` finished on the trace packer and the ADC capture in this release. The other eight units have no layout of the final RTL. The time base layout above is of an earlier version, and the phase demodulator's layout was stopped in detailed routing.
 * ``make gate-smoke`` had not finished building.
 
 The PDK's FF libraries do not have every timing arc of the SS libraries for some XOR2, XNOR2 and half-adder cells, and OpenSTA warns about it when both corners are loaded. The BC figures of paths through these cells have not been checked in any other way.
