@@ -151,7 +151,34 @@ The cell counts are from ``synth_stat.txt``. The per-unit slacks were read from 
 
 As described for the units above, the macro's hold time is longer than the clock-to-output delay of a fast-corner flip-flop under an ideal clock. These paths are left to the hold repair after clock tree synthesis. In the routed trace packer, whose FIFO macro is also driven straight from registers, no endpoint fails hold at either corner.
 
-A second run on the final RTL was started with ``make synth`` after the area changes had been merged. Its result is given below when it has finished.
+A second run of ``make synth`` on the final RTL, after the area changes, took 42 min 38 s on two threads, beside the layouts of the ADC capture and the gauge filter. It has 385,816 cells, including the same 7 macros.
+
+=========  ===========  ===================
+Check      Worst slack  Failing endpoints
+=========  ===========  ===================
+WC setup   +153.9 ps    0
+WC hold    +47.9 ps     0
+BC setup   +1,060.6 ps  0
+BC hold    -1.9 ps      304
+=========  ===========  ===================
+
+==================  =======  ==================================================  ======================
+Unit                Cells    WC setup, worst (ps)                                BC hold, worst (ps)
+==================  =======  ==================================================  ======================
+jd_downconverter    190,303  over +400                                           +2.4
+jd_phase_demod      41,920   over +400                                           +30.8
+jd_state_streamer   37,641   over +400                                           -1.9
+jd_control          22,358   over +400                                           +30.8
+jd_pps_servo        21,862   +304.7 (loop multiplier)                            +30.8
+jd_pulse_scheduler  19,098   +153.9 (launch descriptor nanoseconds)              +30.8
+jd_time_base        18,425   +347.6 (step count to placement)                    +30.8
+jd_gauge_filter     12,480   over +400                                           -1.7
+jd_adc_capture      10,659   over +400                                           +30.8
+jd_trace_packer     10,590   over +400                                           +10.3
+top level           480
+==================  =======  ==================================================  ======================
+
+Only the state streamer and the gauge filter have failing endpoints, all at BC hold, and their worst paths are the same macro data pins as in the first run.
 
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
@@ -190,8 +217,9 @@ Both checks take the netlist that ``make synth`` writes (``1_2_yosys.v``, the la
 ===================  ===================================  ===========================================
 Target               Netlist                              Result
 ===================  ===================================  ===========================================
-``make gate-reset``  First whole-design synthesis above   Passed, 0 errors in 20 + 400 cycles
-``make gate-smoke``  First whole-design synthesis above   Running, see the checks not run
+``make gate-reset``  First whole-design synthesis         Passed, 0 errors in 20 + 400 cycles
+``make gate-reset``  Second whole-design synthesis        Passed, 0 errors in 20 + 400 cycles
+``make gate-smoke``  First whole-design synthesis         Not finished, see the checks not run
 ===================  ===================================  ===========================================
 
 Checks not run
@@ -199,8 +227,8 @@ Checks not run
 
 The following checks were not run, or did not complete, and none of them counts as passed.
 
-* The second whole-design synthesis, on the final RTL, had not finished. The figures above are of the RTL before the area changes, and so are the gate-level results.
-* ``make pnr`` finished on the trace packer and the ADC capture in this release. The other eight units have no layout of the final RTL. The time base layout above is of an earlier version, and the phase demodulator's layout was stopped in detailed routing.
-* ``make gate-smoke`` had not finished building.
+* ``make gate-smoke`` did not finish. Verilator was still elaborating the first netlist (4.3 GB, no C++ written yet) after more than 55 minutes, so ``top_smoke`` was not run at gate level and the requirement that the netlist passes one top-level test is unmet.
+* ``make pnr`` finished on the trace packer and the ADC capture in this release. The gauge filter layout of the final RTL was still in detailed routing. The other seven units have no layout of the final RTL. The time base layout above is of an earlier version, and the phase demodulator's layout was stopped in detailed routing.
+* The whole design was not laid out, so the BC hold failures on the macro data pins after synthesis were not shown to be repaired in the full design.
 
 The PDK's FF libraries do not have every timing arc of the SS libraries for some XOR2, XNOR2 and half-adder cells, and OpenSTA warns about it when both corners are loaded. The BC figures of paths through these cells have not been checked in any other way.
