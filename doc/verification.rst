@@ -119,7 +119,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``win_overlap``, ``win_pending``, ``nco_retune_off0``, ``nco_retune_off2``
      - A launch whose window would overlap the previous one, refused and counted, and an NCO increment change with the window at the smallest offsets, with the head bins flagged.
    * - ``nco_retune_off60``, ``nco_retune_off120``
-     - An NCO increment change with the window starting part of the filter reach after the change (11 head bins unsettled) and past it (none), with the stored samples of every kept bin checked against the model turned by the NCO's phase at the change.
+     - An NCO increment change with the window starting part of the filter reach after the change (11 head bins unsettled) and past it (none), with the stored samples of every kept bin of the retuned pulse, and the records of every other pulse, checked against the model.
    * - ``carrier_shift``
      - Carrier phase shifts between pulses of a band-limited echo, with every bin past the echo onset turned by the shift to within the image bound of the sample path specification.
    * - ``full_scale_servo``, ``near_full_scale_servo``

@@ -93,6 +93,8 @@ The first load gives the pulse its increment from its launch on, so that the sam
 
    theta(c, i) = (2·(c - R) + 10 + i) · nco_inc  mod 2^32
 
+A load never moves the phase. Lane 0 of the load's cycle continues the old ramp, and the new increment applies from the step to lane 1 on. After a change the phase is therefore the sum of every step since R, starting from theta(R, 0) = 10 · 0x3000_0000 mod 2^32, and it differs from the formula above for the new increment by an offset that stays fixed until the next change. A pulse whose increment differs from the previous pulse is reinitialized, so this offset never enters a phase step, but it does turn the samples stored in the records.
+
 The NCO does not restart at a launch. Every bin therefore sees the phase that a continuous 200 MHz reference coherent with ``clk_i`` would have at its sample, which is what you need when the acousto-optic modulator is driven by such a reference. If the modulator drive restarts at each launch instead, every bin of a pulse gets the same extra phase, to within the image rejection given under Half-band decimators, and the gauge difference removes it. The nominal increment for the 200 MHz IF is 0x3000_0000.
 
 The oscillator uses a quarter-wave sine table of 1,024 entries with amplitude 32767, sampled at half-step offsets:

@@ -10,6 +10,17 @@ class jd_front_model;
   // First port cycle after reset
   longint cycle_r;
 
+  // NCO phase ramps since reset: first port cycle, phase of its lane 0 and increment of each
+  localparam int unsigned ResetIncrement = 32'h3000_0000;
+  longint ramp_start[$];
+  int unsigned ramp_phase[$];
+  int unsigned ramp_increment[$];
+  longint nco_cycle_r = -1;
+
+  // First cycle after the last modelled window, and the increment change of the last pulse or -1
+  longint window_end;
+  longint nco_change;
+
   // Trim as programmed
   int x_offset = 0;
   int unsigned x_gain = 16'h4000;
@@ -55,10 +66,57 @@ class jd_front_model;
     return s;
   endfunction
 
+  // Index of the phase ramp that holds port cycle c
+  function int ramp_of(longint c);
+    for (int j = ramp_start.size() - 1; j > 0; j--)
+      if (ramp_start[j] <= c) return j;
+    return 0;
+  endfunction
+
+  // NCO phase of lane i at port cycle c
+  function int unsigned nco_phase(longint c, int unsigned i);
+    int j = ramp_of(c);
+    return ramp_phase[j] + int'(2 * (c - ramp_start[j]) + longint'(i)) * ramp_increment[j];
+  endfunction
+
+  // Restart the phase ramp from reset, where the phase of a constant increment is (2(c - R) + 10 + i) times it
+  function void nco_reset();
+    ramp_start = '{cycle_r};
+    ramp_phase = '{10 * ResetIncrement};
+    ramp_increment = '{ResetIncrement};
+    nco_cycle_r = cycle_r;
+    window_end = -1;
+  endfunction
+
+  // Load an increment at port cycle c, which carries the phase of lane 0 there into the new ramp
+  function void nco_load(longint c, int unsigned increment);
+    int j;
+
+    // Keep the later of two loads in one cycle
+    if (ramp_start.size() > 1 && ramp_start[$] == c) begin
+      void'(ramp_start.pop_back());
+      void'(ramp_phase.pop_back());
+      void'(ramp_increment.pop_back());
+      if (nco_change == c) nco_change = -1;
+    end
+
+    j = ramp_of(c - 1);
+    if (increment == ramp_increment[j]) return;
+    if (c <= ramp_start[$]) begin
+      $error("reference model: NCO load at cycle %0d, before a later load at %0d", c, ramp_start[$]);
+      return;
+    end
+    ramp_phase.push_back(nco_phase(c, 0));
+    ramp_start.push_back(c);
+    ramp_increment.push_back(increment);
+    nco_change = c;
+  endfunction
+
   // Compute the bins of one pulse from the logged converter codes
-  function void run(jd_pulse_cfg cfg, longint launch_pos, longint log_start, ref shortint log_x[$],
-                    ref shortint log_y[$], output real xr[], output real xi[], output real yr[],
-                    output real yi[], output bit ovr[]);
+  // The first pulse after arming keeps the ring index of the cycles before it, so its only load is at c_0
+  function void run(jd_pulse_cfg cfg, longint launch_pos, bit first_after_arming, longint log_start,
+                    ref shortint log_x[$], ref shortint log_y[$], output real xr[], output real xi[],
+                    output real yr[], output real yi[], output bit ovr[]);
     longint p = launch_pos + 4 * longint'(cfg.win_offset);
     int unsigned length = cfg.win_length;
     longint first, last;
@@ -74,7 +132,15 @@ class jd_front_model;
     c0 = p >>> 3;
     if (((c0 - cycle_r) % 2) != 0) c0--;
     align = int'(p - 8 * c0);
-    jd_ref_model::note_window(cycle_r, launch_pos >>> 3, c0);
+
+    // Load the increment at c_L - 1, or after a window still open then, and again at c_0
+    if (cycle_r != nco_cycle_r) nco_reset();
+    nco_change = -1;
+    if (!first_after_arming) nco_load((launch_pos >>> 3) - 1 > window_end ? (launch_pos >>> 3) - 1 : window_end,
+                                      cfg.nco_inc);
+    nco_load(c0, cfg.nco_inc);
+    window_end = c0 + 2 * longint'(length);
+    jd_ref_model::note_window(c0, nco_change);
 
     // Mix every sample of the span to baseband
     first = c0 - 64;
@@ -91,7 +157,6 @@ class jd_front_model;
         longint index = (8 * c + 4 * i - log_start) / 4;
         int code_x = 0, code_y = 0;
         real sx, sy, theta, cs, sn;
-        longint unsigned phase;
         bit ox, oy;
         if (index >= 0 && index < log_x.size()) begin
           code_x = log_x[index];
@@ -102,8 +167,7 @@ class jd_front_model;
         if (ox || oy) cyc_ovr[n] = 1;
         sx = trim_real(code_x, x_offset, x_gain);
         sy = trim_real(code_y, y_offset, y_gain);
-        phase = (longint'(2 * (c - cycle_r) + 10 + i) * longint'(cfg.nco_inc)) & 64'hFFFF_FFFF;
-        theta = 6.283185307179586 * real'(phase) / 4294967296.0;
+        theta = 6.283185307179586 * real'(nco_phase(c, i)) / 4294967296.0;
         cs = $cos(theta) * 32767.0 / 16384.0;
         sn = $sin(theta) * 32767.0 / 16384.0;
         mxr[2*n+i] = sx * cs;

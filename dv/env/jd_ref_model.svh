@@ -125,19 +125,12 @@ class jd_ref_model;
   jd_pulse_cfg prev_cfg;
   bit armed_fresh;
 
-  // NCO increment in force after the last pulse's loads, from the reset value on
-  int unsigned nco_in_force = 32'h3000_0000;
   int unsigned pulses;
 
-  // Window timing of the pulse that the sample path model ran last, handed over by that model
+  // Window start and increment change of the pulse that the sample path model ran last, handed over by it
   static bit window_noted;
-  static longint window_cycle_r;
-  static longint window_launch;
   static longint window_c0;
-
-  // First cycle after the last window, and the reset that the NCO state belongs to
-  longint last_window_end = -1;
-  longint nco_cycle_r = -1;
+  static longint window_change;
 
   // Bins of the last pulse left unsettled by an increment change
   int unsigned unsettled_bins;
@@ -165,44 +158,22 @@ class jd_ref_model;
     armed_fresh = 1;
   endfunction
 
-  static function void note_window(longint cycle_r, longint launch_cycle, longint c0);
+  static function void note_window(longint c0, longint change);
     window_noted = 1;
-    window_cycle_r = cycle_r;
-    window_launch = launch_cycle;
     window_c0 = c0;
+    window_change = change;
   endfunction
 
-  // Follow the NCO loads of a pulse and return how many of its first bins are unsettled
-  function int unsigned nco_loads(jd_pulse_cfg cfg);
-    longint changed = -1;
+  // Count the first bins of a pulse whose filter samples precede its increment change
+  function int unsigned nco_unsettled();
     longint distance;
     if (!window_noted) begin
-      if (cfg.nco_inc != nco_in_force) $error("reference model: NCO increment changed without the window timing");
+      $error("reference model: pulse without the window timing of the sample path model");
       return 0;
     end
     window_noted = 0;
-
-    // Restore the reset increment after a reset
-    if (window_cycle_r != nco_cycle_r) begin
-      nco_in_force = 32'h3000_0000;
-      last_window_end = -1;
-      nco_cycle_r = window_cycle_r;
-    end
-
-    // Load when the ring index changes, at c_L - 1 or after a window still open then
-    if (!armed_fresh) begin
-      longint load = window_launch - 1;
-      if (last_window_end > load) load = last_window_end;
-      if (cfg.nco_inc != nco_in_force) changed = load;
-      nco_in_force = cfg.nco_inc;
-    end
-
-    // Load again at c_0, which changes the increment only for a pulse with the ring index of the one before
-    if (cfg.nco_inc != nco_in_force) changed = window_c0;
-    nco_in_force = cfg.nco_inc;
-    last_window_end = window_c0 + 2 * longint'(cfg.win_length);
-    if (changed < 0) return 0;
-    distance = window_c0 - changed;
+    if (window_change < 0) return 0;
+    distance = window_c0 - window_change;
     return distance >= 53 ? 0 : int'((52 - distance) / 2) + 1;
   endfunction
 
@@ -242,7 +213,7 @@ class jd_ref_model;
     resize(length);
 
     // Zero the bins whose filter samples precede an increment change, as the downconverter does
-    unsettled_bins = nco_loads(cfg);
+    unsettled_bins = nco_unsettled();
     for (int b = 0; b < int'(unsettled_bins) && b < int'(length); b++) begin
       xr[b] = 0.0;
       xi[b] = 0.0;

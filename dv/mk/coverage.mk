@@ -15,7 +15,6 @@ cov_modes_raw_ARGS := +seed=63 +test=cov_modes +out_mode=2 +max_cycles=400000
 RUNS += cov_nco
 cov_nco_BUILD := top
 cov_nco_ARGS := +seed=64 +test=cov_nco +max_cycles=200000
-cov_nco_XFAIL := stored samples of the retuned pulses differ from the model by a rotation, while the phase steps match
 
 RUNS += cov_arm_selection
 cov_arm_selection_BUILD := top

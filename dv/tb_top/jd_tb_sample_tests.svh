@@ -191,8 +191,8 @@
       int unsigned offset;
       int unsigned zero_bad = 0, sample_bad = 0, head_bad = 0, compared = 0, faded_head = 0, kept_head = 0;
       int unsigned unsettled;
+      int unsigned records_bad = 0;
       longint c_change, c0_retuned, previous_end;
-      real turn, rot_c, rot_s;
       real keep_xr[], keep_xi[], keep_yr[], keep_yi[];
       longint unsigned model_faded = 0, model_slack = 0;
       longint t0_sec, t0_ns;
@@ -234,19 +234,20 @@
       $display("nco_retune: window opens %0d cycles after the increment change, %0d bins unsettled",
                c0_retuned - c_change, unsettled);
 
-      // The NCO keeps its phase at the change, so every later sample is turned from the constant-increment phase
-      turn = real'(32'((2 * (c_change - env.cycle_r) + 10) * (longint'(cfg.nco_inc) - longint'(retuned.nco_inc))))
-          / 4294967296.0;
-      rot_c = $cos(6.283185307179586 * turn);
-      rot_s = $sin(6.283185307179586 * turn);
-
       for (int k = 0; k < int'(pulses); k++) begin
         jd_expected exp;
         real xr[], xi[], yr[], yi[];
         bit stream_bad[];
+        int unsigned bad;
         stream_bad = new[0];
         check_pulse(k, trace_of(k), cfg_of[k], stream_bad, exp, xr, xi, yr, yi);
         model_faded += exp.win_faded;
+
+        // Check the records of the pulses before and after the retuned one against the model
+        if (k != int'(changed)) begin
+          check_records(k, recs, xr, xi, yr, yi, exp, stream_bad, bad);
+          records_bad += bad;
+        end
         model_slack += exp.win_faded_slack;
 
         // Keep the retuned pulse's samples for the record checks
@@ -285,7 +286,7 @@
         end
       end
 
-      // The retuned pulse stores zero samples in its unsettled bins and the turned model samples after them
+      // The retuned pulse stores zero samples in its unsettled bins and the model samples after them
       for (int b = 0; b < int'(cfg.win_length); b++) begin
         record_t r = recs[changed].rec[b];
         bit zero = r.prev_x == '0 && r.prev_y == '0;
@@ -300,8 +301,7 @@
         end
         if (b < int'(unsettled)) continue;
         got = '{real'(r.prev_x.i), real'(r.prev_x.q), real'(r.prev_y.i), real'(r.prev_y.q)};
-        want = '{keep_xr[b] * rot_c + keep_xi[b] * rot_s, keep_xi[b] * rot_c - keep_xr[b] * rot_s,
-                 keep_yr[b] * rot_c + keep_yi[b] * rot_s, keep_yi[b] * rot_c - keep_yr[b] * rot_s};
+        want = '{keep_xr[b], keep_xi[b], keep_yr[b], keep_yi[b]};
         mag = $sqrt(want[0] * want[0] + want[1] * want[1] + want[2] * want[2] + want[3] * want[3]);
         for (int i = 0; i < 4; i++) begin
           real diff = got[i] - want[i];
@@ -328,8 +328,8 @@
       check(fade_count >= model_faded && fade_count <= model_faded + model_slack,
             $sformatf("CNT_FADE %0d, model %0d with %0d bins near the threshold", fade_count, model_faded,
                       model_slack));
-      $display("nco_retune: window offset %0d, pulse %0d retuned, %0d unsettled bins, %0d head bins of pulse %0d faded and %0d kept, %0d steps compared, peak error %0.3f mrad",
-               offset, changed, unsettled, faded_head, changed + 1, kept_head, compared, peak * 1000.0);
+      $display("nco_retune: window offset %0d, pulse %0d retuned, %0d unsettled bins, %0d head bins of pulse %0d faded and %0d kept, %0d steps compared, peak error %0.3f mrad, %0d record mismatches in the other pulses",
+               offset, changed, unsettled, faded_head, changed + 1, kept_head, compared, peak * 1000.0, records_bad);
     endtask
 
     // Carrier phase shifts between pulses of a band-limited echo, with every bin past the echo onset turned by

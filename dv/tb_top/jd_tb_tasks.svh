@@ -251,7 +251,8 @@
                                output real yi[]);
       bit ovr[];
       longint launch_pos = env.launch_pin.rises[arm_launch + k] - longint'(env.ser_latency);
-      env.front.run(cfg, launch_pos, env.adc_log_start, env.adc_log_x, env.adc_log_y, xr, xi, yr, yi, ovr);
+      env.front.run(cfg, launch_pos, env.model.armed_fresh, env.adc_log_start, env.adc_log_x, env.adc_log_y, xr, xi,
+                    yr, yi, ovr);
       launch_core.push_back(launch_pos);
       exp = env.model.run_pulse(cfg, xr, xi, yr, yi, ovr, stream_bad);
       model_log.push_back(exp);
