@@ -106,6 +106,8 @@ class jd_front_model;
       $error("reference model: NCO load at cycle %0d, before a later load at %0d", c, ramp_start[$]);
       return;
     end
+
+    // Take the phase before listing the new ramp, because nco_phase finds its ramp by start cycle
     ramp_phase.push_back(nco_phase(c, 0));
     ramp_start.push_back(c);
     ramp_increment.push_back(increment);
@@ -119,7 +121,7 @@ class jd_front_model;
                     output real yr[], output real yi[], output bit ovr[]);
     longint p = launch_pos + 4 * longint'(cfg.win_offset);
     int unsigned length = cfg.win_length;
-    longint first, last;
+    longint first, last, load;
     int ncyc;
     real mxr[], mxi[], myr[], myi[];
     bit cyc_ovr[];
@@ -136,8 +138,9 @@ class jd_front_model;
     // Load the increment at c_L - 1, or after a window still open then, and again at c_0
     if (cycle_r != nco_cycle_r) nco_reset();
     nco_change = -1;
-    if (!first_after_arming) nco_load((launch_pos >>> 3) - 1 > window_end ? (launch_pos >>> 3) - 1 : window_end,
-                                      cfg.nco_inc);
+    load = (launch_pos >>> 3) - 1;
+    if (window_end > load) load = window_end;
+    if (!first_after_arming) nco_load(load, cfg.nco_inc);
     nco_load(c0, cfg.nco_inc);
     window_end = c0 + 2 * longint'(length);
     jd_ref_model::note_window(c0, nco_change);
