@@ -35,3 +35,7 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP ?= 1
+
+# Repair hold to a margin, because the fakeram macros need 50 ps of hold at the fast corner and the
+# extracted wires after detailed routing come out a few picoseconds faster than the global-route estimate
+export HOLD_SLACK_MARGIN ?= 20
