@@ -163,3 +163,49 @@ Measurement                                    Target      Result
 =============================================  ==========  ========================================
 Streamer-invalidated bins, pulses 1 to 4       0           0 (``make run-streamer_throughput``)
 =============================================  ==========  ========================================
+
+Bounds for exactly-once service
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures above are not a condition that you can check cycle by cycle, so the bounds below state one. When ``enable_i`` stays high, the first pulse after reset is reinitialized, every pulse has the geometry of the one before, and the memory side keeps these bounds, no bin is LATE or SKIPPED and no attempt is dropped. Every record of every pulse that is not reinitialized is then read exactly once and written exactly once.
+
+=====================  =====================================================================================
+Bound                  Meaning
+=====================  =====================================================================================
+Address wait A         ARREADY is low in at most A consecutive cycles in which ARVALID is high, and
+                       likewise AWREADY while AWVALID is high
+Read latency L         RVALID for beat j of a read is high no later than L + 2j cycles after the later of
+                       its AR handshake and the last R beat of the read before it
+Write stall S, C       A credit of C cycles starts full. Each cycle with WVALID high and WREADY low uses
+                       one, each W handshake gives S back, up to C, and the credit never runs out. With
+                       C = S this means runs of at most S cycles of WREADY low.
+B latency Lb           BVALID is high no later than Lb cycles after the later of the cycle in which the
+                       write's AW and last W beat have both been accepted and the previous B handshake
+Period P               Cycles between the bin 0 requests of consecutive pulses
+Gauge delay G          Cycles from a request to the new record of the same bin on ``rec_wr_i`` (at most 64)
+=====================  =====================================================================================
+
+The bounds follow from the look-ahead and the buffer sizes, with S slots in the prefetch buffer, B bursts in the write buffer and 64 cycles per burst of requests:
+
+- A slot is freed when the last bin of its burst is answered, so the read of a burst S bursts ahead can be issued 64(S - 1) cycles before its first bin, less up to 10 cycles for the issue. This needs A + L + 10 <= 64(S - 1).
+- The read of burst k for pulse n+1 waits for the B of burst k of pulse n. Its last record arrives 62 + G cycles after the burst's first request, its W beats end at most 6 + 16(S + 1) + C - S cycles later, its B follows after 1 + Lb cycles, and the read is accepted at most 7 + A cycles after the B. The first beat must arrive by the bin 0 request, so P >= 76 + G + 16(S + 1) + C - S + Lb + A + L.
+- A burst holds write buffer space from its first record until its last W beat, at most 70 + 16(S + 1) + C - S cycles, and the next burst starts 64 cycles later. No attempt is dropped while floor((70 + 16(S + 1) + C - S) / 64) < B.
+
+=====================  ===================================  ==========================================
+Bound                  Small formal configuration           Product
+=====================  ===================================  ==========================================
+Prefetch slots         2                                    32
+Write buffer           2 bursts                             16 bursts
+Writes outstanding     2                                    32
+Window                 64 bins (2 bursts)                   up to 131,072 bins
+A                      1                                    16
+L                      8                                    1,000 (1.875 us)
+S, C                   1, 1                                 2, 533 (1 us)
+Lb                     2                                    64
+G                      4                                    64 at most
+P                      136 (at least 123 from the bound)    10 us (5,333 cycles) at least
+=====================  ===================================  ==========================================
+
+The inequalities assume a steady flow of one burst per 64 cycles. After a long write stall the B responses of the backlog can come on consecutive cycles, and each one holds the next read back for 3 cycles while the failed-write map is updated. The product values leave room for that, but the inequalities do not state it.
+
+The formal proof in the verification document uses the small configuration and proves the bounds there. The product values are checked in simulation only, by an assertion module that monitors the bounds and reports whether a run kept them.
