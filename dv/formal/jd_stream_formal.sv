@@ -58,33 +58,29 @@ module jd_stream_formal (
     req.bin = bin_q;
   end
 
-  // Return each bin's record 10 cycles after its request
-  rec_req_t [GaugeDelay-1:0] delay_q;
+  // Gauge record 10 cycles after its request, subordinate responses legal but otherwise free, with
+  // zero data that no property reads, and the device
   rec_wr_t wr;
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) delay_q <= '0;
-    else delay_q <= {delay_q[GaugeDelay-2:0], req};
-  end
-  always_comb begin
-    wr = '0;
-    wr.valid = delay_q[GaugeDelay-1].valid;
-    wr.sop = delay_q[GaugeDelay-1].sop;
-    wr.bin = delay_q[GaugeDelay-1].bin;
-  end
-
-  // Subordinate responses, legal but otherwise free, with zero data that no property reads
   axi_req_t axi_req;
-  axi_rsp_t axi_rsp;
+  rec_rsp_t rsp;
+  stream_events_t events;
   logic [6:0] reads_accepted;
   logic [6:0] reads_done;
   logic [3:0] r_beat;
   logic [6:0] writes_accepted;
   logic [6:0] b_done;
 
-  jd_stream_formal_axi u_axi (
+  jd_stream_formal_bench #(
+      .Slots      (Slots),
+      .WriteBursts(WriteBursts),
+      .MaxWrites  (MaxWrites),
+      .MapRamWords(MapRamWords),
+      .GaugeDelay (GaugeDelay)
+  ) u_bench (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .axi_req_i        (axi_req),
+      .ring_i           (ring),
+      .req_i            (req),
       .ar_ready_i       (ar_ready_i),
       .aw_ready_i       (aw_ready_i),
       .w_ready_i        (w_ready_i),
@@ -94,36 +90,15 @@ module jd_stream_formal (
       .r_data_i         ('0),
       .b_valid_i        (b_valid_i),
       .b_resp_i         (b_resp_i),
-      .axi_rsp_o        (axi_rsp),
+      .wr_o             (wr),
+      .axi_req_o        (axi_req),
+      .rsp_o            (rsp),
+      .events_o         (events),
       .reads_accepted_o (reads_accepted),
       .reads_done_o     (reads_done),
       .r_beat_o         (r_beat),
       .writes_accepted_o(writes_accepted),
       .b_done_o         (b_done)
-  );
-
-  // Device under proof
-  rec_rsp_t rsp;
-  stream_events_t events;
-  logic idle;
-
-  jd_state_streamer #(
-      .Slots      (Slots),
-      .WriteBursts(WriteBursts),
-      .MaxWrites  (MaxWrites),
-      .MapRamWords(MapRamWords)
-  ) u_dut (
-      .clk_i(clk_i),
-      .rst_ni(rst_n),
-      .enable_i(1'b1),
-      .ring_i(ring),
-      .rec_req_i(req),
-      .rec_rsp_o(rsp),
-      .rec_wr_i(wr),
-      .axi_req_o(axi_req),
-      .axi_rsp_i(axi_rsp),
-      .stream_events_o(events),
-      .idle_o(idle)
   );
 
   // Track requests, reads and writes for the properties

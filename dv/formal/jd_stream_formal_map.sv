@@ -78,27 +78,13 @@ module jd_stream_formal_map (
     req.bin = bin_t'(bin_q);
   end
 
-  // Return each bin's record, tagged with its pulse, a fixed delay after the request
-  rec_req_t [GaugeDelay-1:0] delay_q;
+  // Return each bin's record, tagged with its pulse, a fixed delay after the request, from a
+  // subordinate that takes every request at once and answers with legal but free timing; only
+  // the record tags carry data
   rec_wr_t wr;
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) delay_q <= '0;
-    else delay_q <= {delay_q[GaugeDelay-2:0], req};
-  end
-  always_comb begin
-    wr = '0;
-    wr.valid = delay_q[GaugeDelay-1].valid;
-    wr.sop = delay_q[GaugeDelay-1].sop;
-    wr.eop = delay_q[GaugeDelay-1].eop;
-    wr.ring_idx = delay_q[GaugeDelay-1].ring_idx;
-    wr.bin = delay_q[GaugeDelay-1].bin;
-    wr.record.tag = tag_t'(delay_q[GaugeDelay-1].ring_idx);
-  end
-
-  // Subordinate that takes every request at once and answers with legal but free timing;
-  // only the record tags carry data
   axi_req_t axi_req;
-  axi_rsp_t axi_rsp;
+  rec_rsp_t rsp;
+  stream_events_t events;
   logic [2:0] reads_accepted;
   logic [2:0] reads_done;
   logic [3:0] r_beat;
@@ -115,13 +101,20 @@ module jd_stream_formal_map (
     r_data[128+5:128+2] = r_tag_high_i;
   end
 
-  jd_stream_formal_axi #(
+  jd_stream_formal_bench #(
+      .Slots       (4),
+      .WriteBursts (2),
+      .MaxWrites   (4),
+      .MapRamWords (64),
+      .GaugeDelay  (GaugeDelay),
+      .TagByRing   (1'b1),
       .CountWidth  (3),
       .PayloadWidth(8)
-  ) u_axi (
+  ) u_bench (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .axi_req_i        (axi_req),
+      .ring_i           (ring),
+      .req_i            (req),
       .ar_ready_i       (ar_ready),
       .aw_ready_i       (1'b1),
       .w_ready_i        (1'b1),
@@ -131,36 +124,15 @@ module jd_stream_formal_map (
       .r_data_i         (r_data),
       .b_valid_i        (b_valid_i),
       .b_resp_i         (b_resp_i),
-      .axi_rsp_o        (axi_rsp),
+      .wr_o             (wr),
+      .axi_req_o        (axi_req),
+      .rsp_o            (rsp),
+      .events_o         (events),
       .reads_accepted_o (reads_accepted),
       .reads_done_o     (reads_done),
       .r_beat_o         (r_beat),
       .writes_accepted_o(writes_accepted),
       .b_done_o         (b_done)
-  );
-
-  // Device under proof
-  rec_rsp_t rsp;
-  stream_events_t events;
-  logic idle;
-
-  jd_state_streamer #(
-      .Slots      (4),
-      .WriteBursts(2),
-      .MaxWrites  (4),
-      .MapRamWords(64)
-  ) u_dut (
-      .clk_i(clk_i),
-      .rst_ni(rst_n),
-      .enable_i(1'b1),
-      .ring_i(ring),
-      .rec_req_i(req),
-      .rec_rsp_o(rsp),
-      .rec_wr_i(wr),
-      .axi_req_o(axi_req),
-      .axi_rsp_i(axi_rsp),
-      .stream_events_o(events),
-      .idle_o(idle)
   );
 
   // Read tracking: the state base names the pulse of a read

@@ -16,9 +16,9 @@ sanity_writes: vcd off
 abc bmc3
 
 [script]
-bounds: read_slang -D FORMAL -U SYNTHESIS --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal.sv
-sanity_reads: read_slang -D FORMAL -U SYNTHESIS -D SANITY_READS --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal.sv
-sanity_writes: read_slang -D FORMAL -U SYNTHESIS -D SANITY_WRITES --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal.sv
+bounds: read_slang -D FORMAL -U SYNTHESIS --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal_bench.sv jd_stream_formal.sv
+sanity_reads: read_slang -D FORMAL -U SYNTHESIS -D SANITY_READS --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal_bench.sv jd_stream_formal.sv
+sanity_writes: read_slang -D FORMAL -U SYNTHESIS -D SANITY_WRITES --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal_bench.sv jd_stream_formal.sv
 prep -top jd_stream_formal
 
 [files]
@@ -31,4 +31,5 @@ prep -top jd_stream_formal
 ../../rtl/jd_stream_write.sv
 ../../rtl/jd_state_streamer.sv
 jd_stream_formal_axi.sv
+jd_stream_formal_bench.sv
 jd_stream_formal.sv
