@@ -25,6 +25,10 @@ declare -A file_of=(
   [bounds]=streamer.sby
   [sanity_reads]=streamer.sby
   [sanity_writes]=streamer.sby
+  [once]=streamer_once.sby
+  [reach_once]=streamer_once.sby
+  [once_tight]=streamer_once.sby
+  [once_prove]=streamer_once.sby
   [map]=streamer_map.sby
   [reach_hit]=streamer_map.sby
   [reach_map_stale]=streamer_map.sby
@@ -44,10 +48,10 @@ declare -A file_of=(
 # outcome than a counterexample or a pass is still a failure
 declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proofs (map_unit_prove,
-# time_base_prove) and the short-pulse streamer harness, which do not finish within the limit. The
-# longest go first.
-order=(bounds time_base_late time_base sanity_writes reach_rollover sanity_reads reach_step_back
-  reach_late_step map_unit map_queue reach_set reach_full)
+# time_base_prove, once_prove), the short-pulse streamer harness, and the exactly-once proof with
+# its reach task (once, reach_once), which do not finish within the limit. The longest go first.
+order=(bounds time_base_late time_base sanity_writes once_tight reach_rollover sanity_reads
+  reach_step_back reach_late_step map_unit map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else
