@@ -110,39 +110,69 @@ The streamer harness (``streamer.sby``, module ``jd_stream_formal``) builds the 
 - Every response that is LATE, SKIPPED, STALE or RERR is counted on its own event in the same cycle, and no event comes without one (``a_late_counted``, ``a_skipped_counted``, ``a_stale_counted``, ``a_rerr_counted``).
 - Drops reach the failed-write map at least 32 cycles apart (``a_drop_spacing``), and the map's queue never overflows (``a_map_queue_bound``).
 
+The three streamer harnesses share the gauge delay line, the subordinate rules and the device instance in ``jd_stream_formal_bench.sv``. The exactly-once harness (``streamer_once.sby``, module ``jd_stream_formal_once``) builds the small configuration of the exactly-once bounds in the state streamer section of the interface specification: 2 prefetch slots, a write buffer of 2 bursts and at most 2 writes outstanding. It sends a reinitialized pulse and then one that is not, both of 64 bins (two bursts) with the same geometry, 136 cycles apart, one request every two cycles and the gauge record 4 cycles after each request. The ring also holds the next pulse, so the read-ahead runs on into it. The memory side follows AXI4 and keeps the bounds of that configuration, and is free otherwise, with any response code:
+
+- ARREADY and AWREADY are low for at most 1 cycle in a row while their VALID is high.
+- RVALID for beat j of a read is high at most 8 + 2j cycles after the later of its AR handshake and the last beat of the read before it.
+- WREADY is low for at most 1 cycle in a row while WVALID is high.
+- BVALID is high at most 2 cycles after the later of the cycle in which the write's AW and last W beat have both been accepted and the previous B handshake.
+
+The harness checks these properties:
+
+- No response is LATE or SKIPPED and no attempt is dropped (``late``, ``skipped`` and ``dropped`` never fire). Every response of the reinitialized pulse is REINIT and every response of the other pulse is HIT, STALE or RERR, so each of its records was read from memory.
+- Read n is raised for burst n mod 2 of pulse n/2 + 1, and only after write n has its B response. Reads are therefore issued once per burst, in order, each after the previous pulse's write of its burst.
+- Write n is raised for burst n mod 2 of pulse n/2, only after its last record, and the last W beat of every burst is accepted within 40 cycles of its last record. With no drop, each burst is written exactly once.
+
+The words of the four small RAMs start at zero in this harness (a ``setundef`` command in the script). Their contents only decide between HIT and STALE, which no property here tells apart, and a free start would pull every word into each step of the proof. The script reads the RTL without ``FORMAL``, so the RTL's own assertions are not part of these tasks, which keeps the W data out of the proof. They are proved with ``bounds``. The same exactly-once property runs in simulation as ``a_once_read``, ``a_once_no_late`` and ``a_once_no_drop`` in ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds of the interface specification. The module also watches the memory side, checks only while every bound has held since reset, ``enable_i`` has stayed high and a reinitialized pulse has started, and prints at the end of a run whether the bounds were kept and how many responses it checked.
+
 The map harness (``fail_map.sby``) is described in the failed-write map part of the state streamer design. The time base harness (``time_base.sby``, module ``jd_time_base_formal``) drives ``jd_time_base`` on its ports at the product addend (1 ns + 0xE000_0000 in 2^-32 ns) and a REF_INTERVAL of 1,000 ns. Servo step requests are free in every cycle, and software requests are held until taken, as the control holds them. It checks that the nanoseconds stay below 10^9 and that the time never decreases, except in the cycle that ``step_o`` names seven cycles ahead and at the wrap of the seconds. The same two properties run in simulation as ``a_tb_ns_range`` and ``a_tb_forward`` in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``.
 
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of about 19, which took 159 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
+The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of 10 to 15, which took 227 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
 
 ========================  ===========================  ==========  ==================================  ==========
 Task                      Engine                       Depth       Result                              Time
 ========================  ===========================  ==========  ==================================  ==========
-``bounds``                abc bmc3                     90          pass                                158 s
-``sanity_reads``          abc bmc3                     90          fails at step 21 as intended        25 s
-``sanity_writes``         abc bmc3                     90          fails at step 80 as intended        79 s
+``bounds``                abc bmc3                     90          pass                                210 s
+``sanity_reads``          abc bmc3                     90          fails at step 21 as intended        44 s
+``sanity_writes``         abc bmc3                     90          fails at step 80 as intended        146 s
+``once_tight``            abc bmc3                     160         fails at step 123 as intended       35 s
 ``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
-``map_unit``              abc bmc3                     20          pass                                6 s
-``reach_set``             abc bmc3                     20          fails as intended                   2 s
-``reach_full``            abc bmc3                     20          fails as intended                   1 s
-``time_base``             abc bmc3                     72          pass                                8 s
-``time_base_late``        abc bmc3                     140         pass                                12 s
-``reach_step_back``       abc bmc3                     72          fails as intended                   8 s
-``reach_rollover``        abc bmc3                     72          fails as intended                   5 s
-``reach_late_step``       abc bmc3                     140         fails as intended                   11 s
+``map_unit``              abc bmc3                     20          pass                                10 s
+``reach_set``             abc bmc3                     20          fails as intended                   3 s
+``reach_full``            abc bmc3                     20          fails as intended                   2 s
+``time_base``             abc bmc3                     72          pass                                9 s
+``time_base_late``        abc bmc3                     140         pass                                17 s
+``reach_step_back``       abc bmc3                     72          fails as intended                   11 s
+``reach_rollover``        abc bmc3                     72          fails as intended                   9 s
+``reach_late_step``       abc bmc3                     140         fails as intended                   19 s
 ========================  ===========================  ==========  ==================================  ==========
 
-The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, a backward step, a nanosecond rollover and a step after the reset resynchronization in the time base.
+The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, a backward step, a nanosecond rollover and a step after the reset resynchronization in the time base. ``once_tight`` runs the exactly-once harness with a period of 112 cycles, below the bound of 123, and fails at step 123, where the first bin of the second pulse is answered LATE. It shows that the exactly-once properties can fail and that the period bound is needed.
 
-``time_base`` lets every request through from the first cycle after reset, so it covers a step requested with the reset resynchronization (its J is about cycle 68) and requests held while that resynchronization runs. ``time_base_late`` sends the first request 70 cycles after reset, when the reset resynchronization has ended, and ``reach_late_step`` shows that the step of such a request takes effect within its depth. A second step whose J falls after about cycle 131, for example one taken at the end of a step made at reset exit, is beyond both depths. At depth 140 without the late start the task had not finished step 134 after about 2 minutes. Neither task restricts the step amount. Two faults that the first form of this harness found were fixed in the time base: an out-of-range request taken at reset exit set the time back to 0, and a step of close to 10^9 ns taken close to a seconds rollover left the nanoseconds at 10^9 or more.
+``time_base`` lets every request through from the first cycle after reset, so it covers a step requested with the reset resynchronization (its J is about cycle 68) and requests held while that resynchronization runs. ``time_base_late`` sends the first request 70 cycles after reset, when the reset resynchronization has ended, and ``reach_late_step`` shows that the step of such a request takes effect within its depth. A second step whose J falls after about cycle 131, for example one taken at the end of a step made at reset exit, is beyond both depths. At depth 140 without the late start the task had not finished step 134 after about 2 minutes. Neither task restricts the step amount. Two faults that the first form of this harness found were fixed in the time base: an out-of-range request taken at reset exit set the time back to 0, and a step of close to 10^9 ns taken close to 9 s
 
-These tasks are run only by name: ``map_unit_prove`` (abc pdr on the watched bit) was stopped undecided after about 7 minutes at frame 20, ``time_base_prove`` (abc pdr) was stopped undecided at a 600 s limit, and the short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
+The exactly-once proof is run only by name, because it takes longer than the time limit of a task:
+
+=================  ===========  =========  ===============================================  ==========
+Task               Engine       Depth      Result                                           Time
+=================  ===========  =========  ===============================================  ==========
+``once``           abc bmc3     312        pass                                             799 s
+``reach_once``     abc bmc3     312        fails at step 292 as intended                    591 s
+``once_prove``     abc pdr      unbounded  undecided, stopped at frame 81 by a 600 s limit  600 s
+=================  ===========  =========  ===============================================  ==========
+
+Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response. Each time was taken with one other task running beside it. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
+
+Other tasks are run only by name as well: ``map_unit_prove`` (abc pdr on the watched bit) was stopped undecided after about 7 minutes at frame 20, ``time_base_prove`` (abc pdr) was stopped undecided at a 600 s limit, and the short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every streamer and time base proof is bounded, so a fault that needs more cycles than the depth is not found. At depth 90 the streamer harness covers the reads of one pulse, the AW of the first burst and its first W beats, but not its B, and its outstanding bounds of 4 are asserted but hardly approached. Depth 100 reaches the B, but it took from 255 s to over 480 s on the loaded machine, which does not fit the CI time. No write can be dropped within that depth, so the rule that every burst not written is counted as dropped is checked only in simulation. The second property set of the architecture, exactly once under stated bounds on read latency and write-stall runs, is not written. The short-pulse harness, which checks order over four pulses, every response status, the read-after-write interlock and the map bit, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
+Every streamer and time base proof is bounded, so a fault that needs more cycles than the depth is not found. At depth 90 the streamer harness covers the reads of one pulse, the AW of the first burst and its first W beats, but not its B, and its outstanding bounds of 4 are asserted but hardly approached. Depth 100 reaches the B, but it took from 255 s to over 480 s on the loaded machine, which does not fit the CI time. No write can be dropped within that depth, so the rule that every burst not written is counted as dropped is checked only in simulation. The short-pulse harness, which checks order over four pulses, every response status, the read-after-write interlock and the map bit, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
+
+The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts, a drain, a reset and a drop forced by the memory side are not part of it. It starts the small RAMs at zero and does not include the RTL's own assertions. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
 
 The time base harness holds the registers at the product addend, a REF_INTERVAL of 1,000 ns and a SER_LATENCY of 0, so changes of ADDEND, REF_INTERVAL or SER_LATENCY and the resynchronizations they start are not covered, and neither are the reference phase and the output PPS. The failed-write map's queue bound is unbounded, and its watched bit is proved to depth 20 only.
