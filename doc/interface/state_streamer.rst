@@ -185,11 +185,11 @@ Period P               Cycles between the bin 0 requests of consecutive pulses
 Gauge delay G          Cycles from a request to the new record of the same bin on ``rec_wr_i`` (at most 64)
 =====================  =====================================================================================
 
-The bounds follow from the look-ahead and the buffer sizes, with S slots in the prefetch buffer, B bursts in the write buffer and 64 cycles per burst of requests:
+The bounds follow from the look-ahead and the buffer sizes, with N slots in the prefetch buffer, M bursts in the write buffer and 64 cycles per burst of requests:
 
-- A slot is freed when the last bin of its burst is answered, so the read of a burst S bursts ahead can be issued 64(S - 1) cycles before its first bin, less up to 10 cycles for the issue. This needs A + L + 10 <= 64(S - 1).
+- A slot is freed when the last bin of its burst is answered, so the read of a burst N bursts ahead can be issued 64(N - 1) cycles before its first bin, less up to 10 cycles for the issue. This needs A + L + 10 <= 64(N - 1).
 - The read of burst k for pulse n+1 waits for the B of burst k of pulse n. Its last record arrives 62 + G cycles after the burst's first request, its W beats end at most 6 + 16(S + 1) + C - S cycles later, its B follows after 1 + Lb cycles, and the read is accepted at most 7 + A cycles after the B. The first beat must arrive by the bin 0 request, so P >= 76 + G + 16(S + 1) + C - S + Lb + A + L.
-- A burst holds write buffer space from its first record until its last W beat, at most 70 + 16(S + 1) + C - S cycles, and the next burst starts 64 cycles later. No attempt is dropped while floor((70 + 16(S + 1) + C - S) / 64) < B.
+- A burst holds write buffer space from its first record until its last W beat, at most 70 + 16(S + 1) + C - S cycles, and the next burst starts 64 cycles later. No attempt is dropped while floor((70 + 16(S + 1) + C - S) / 64) < M.
 
 =====================  ===================================  ==========================================
 Bound                  Small formal configuration           Product
@@ -208,4 +208,4 @@ P                      136 (at least 123 from the bound)    10 us (5,333 cycles)
 
 The inequalities assume a steady flow of one burst per 64 cycles. After a long write stall the B responses of the backlog can come on consecutive cycles, and each one holds the next read back for 3 cycles while the failed-write map is updated. The product values leave room for that, but the inequalities do not state it.
 
-The formal proof in the verification document uses the small configuration and proves the bounds there. The product values are checked in simulation only, by an assertion module that monitors the bounds and reports whether a run kept them.
+The formal proof in the verification document checks the small configuration, to a bounded depth that covers two pulses. The product values are checked in simulation only, by an assertion module that monitors the bounds and reports whether a run kept them.
