@@ -159,12 +159,12 @@ The exactly-once proof is run only by name, because it takes longer than the tim
 =================  ===========  =========  ===============================================  ==========
 Task               Engine       Depth      Result                                           Time
 =================  ===========  =========  ===============================================  ==========
-``once``           abc bmc3     312        pass                                             799 s
+``once``           abc bmc3     312        pass                                             577 s
 ``reach_once``     abc bmc3     312        fails at step 292 as intended                    591 s
 ``once_prove``     abc pdr      unbounded  undecided, stopped at frame 81 by a 600 s limit  600 s
 =================  ===========  =========  ===============================================  ==========
 
-Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response. Each time was taken with one other task running beside it. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
+Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response. ``once`` took 577 s alone and 799 s with one other task beside it, and the other two times were taken with one other task beside them. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
 
 Other tasks are run only by name as well: ``map_unit_prove`` (abc pdr on the watched bit) was stopped undecided after about 7 minutes at frame 20, ``time_base_prove`` (abc pdr) was stopped undecided at a 600 s limit, and the short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
 
