@@ -12,10 +12,14 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 --output-split 20000 \
 	-CFLAGS -O1 -j 4
 
-# Build the benches for make test with line, branch and covergroup coverage. Every other goal,
-# including the mutant builds that name a binary directly, builds without it unless COVERAGE=1
-# is given.
-COVERAGE ?= $(if $(filter test run-%,$(MAKECMDGOALS)),1,0)
+# Goals of this command, with the default goal named
+GOALS := $(or $(MAKECMDGOALS),all)
+WITH_TEST := $(filter test all,$(GOALS))
+
+# Build the benches for make test with line, branch and covergroup coverage. Every other goal
+# builds without it unless COVERAGE=1 is given. The mutant copies take the setting of the command
+# that runs them, so that their unchanged files come from the compiler cache.
+COVERAGE ?= $(if $(WITH_TEST)$(filter run-%,$(GOALS)),1,0)
 # Split the generated functions, because the one that registers the coverage points of the
 # whole design otherwise takes gcc over 20 minutes at -O1.
 COVERAGE_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 500 dv/coverage/coverage.vlt
@@ -30,11 +34,13 @@ endif
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export OBJCACHE CCACHE_DIR
 
-# With SPLIT_BUILD=1, compile each generated C++ file on its own. Verilator otherwise compiles
-# one file that includes all the others, which costs less for a single build but gives ccache
-# nothing to reuse when a mutant changes one RTL line.
-ifeq ($(SPLIT_BUILD),1)
-VERILATOR_FLAGS += -MAKEFLAGS VM_PARALLEL_BUILDS=1
+# Schedule the check goals of one command as one job graph on JOBS cores, so that the proofs and
+# the mutants take the cores that the long runs of make test leave idle. With more than one goal,
+# the output of each job is printed in one piece when it ends. A command with any other goal, or
+# with its own -j, is left as it is.
+CHECK_GOALS := all lint elab test coverage formal mutants
+ifeq ($(filter-out $(CHECK_GOALS),$(GOALS))$(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS) $(if $(word 2,$(GOALS:all=lint elab test)),--output-sync=target)
 endif
 
 .PHONY: all lint elab test coverage model formal synth pnr mutants clean help
@@ -76,13 +82,16 @@ $(foreach b,$(BUILDS),$(eval $(call build_rule,$(b))))
 FORCE:
 
 # Run every test; known-issue runs are reported but do not fail the target
-# Start the runs that have a longer time limit first, because they set the length of make test
-SLOW_RUNS = $(foreach run,$(RUNS),$(if $($(run)_TIMEOUT),$(run)))
-ORDERED_RUNS = $(SLOW_RUNS) $(filter-out $(SLOW_RUNS),$(RUNS))
+# Start the longest runs first, because the last of them ends make test. FIRST_RUNS lists them
+# longest first, and every other run follows in the order of its declaration.
+FIRST_RUNS := top_servo_lock_max top_servo_lock_min dr8_k10 dr8_k16 servo_top_lock servo_holdover \
+	servo_top_irq servo_top_flags top_throughput top_random_pps servo_lock_short_max \
+	servo_lock_short_min top_servo_fullscale top_irq top_rand_draws top_random_cfg launch_fullwindow \
+	top_random_cfg_b
+ORDERED_RUNS = $(filter $(RUNS),$(FIRST_RUNS)) $(filter-out $(FIRST_RUNS),$(RUNS))
+RUN_BENCHES = $(sort $(foreach run,$(RUNS),$(call bench_of,$(run))))
 
-test:
-	@rm -rf $(BUILD)/runs && mkdir -p $(BUILD)/runs
-	@$(MAKE) --no-print-directory -j$(JOBS) CHAIN_RUNS=1 COVERAGE=$(COVERAGE) $(addprefix $(BUILD)/runs/,$(addsuffix .result,$(ORDERED_RUNS)))
+test: $(foreach run,$(ORDERED_RUNS),$(BUILD)/runs/$(run).result)
 	@bash dv/scripts/summary.sh $(BUILD)/runs $(RUNS)
 
 define run_recipe
@@ -92,9 +101,11 @@ endef
 
 # Within make test each run waits only for its own bench, so the long runs start early. A run
 # asked for alone does not rebuild its bench.
-ifeq ($(CHAIN_RUNS),1)
+CHAIN_RUNS ?= $(if $(WITH_TEST),1)
+bench_of = $(if $($(1)_BUILD),$(BUILD)/sim/$($(1)_BUILD)/V$($(1)_BUILD))
 .SECONDEXPANSION:
-$(BUILD)/runs/%.result: $$(BUILD)/sim/$$($$*_BUILD)/V$$($$*_BUILD)
+ifeq ($(CHAIN_RUNS),1)
+$(BUILD)/runs/%.result: $$(call bench_of,$$*)
 	$(run_recipe)
 else
 $(BUILD)/runs/%.result:
@@ -110,7 +121,7 @@ run-%:
 	@cat $(BUILD)/runs/$*.result
 
 # Merge the coverage data of the last make test and report lines, branches and cover points
-coverage:
+coverage: $(WITH_TEST)
 	python3 dv/scripts/coverage.py --runs-dir $(BUILD)/runs --out $(BUILD)/coverage \
 	  --units dv/coverage/units.txt --exclusions dv/coverage/exclusions.txt \
 	  --known-zero dv/coverage/known_zero.txt --covergroups dv/env/jd_coverage.svh --covergroups dv/coverage/jd_cov_monitors.sv $(RUNS)
@@ -118,11 +129,27 @@ coverage:
 model:
 	bash dv/murphi/run.sh $(BUILD)/model
 
-formal:
-	bash dv/formal/run.sh $(BUILD)/formal
+# Beside make test, start the proofs after the benches are built, so that every run is started
+# before them. Beside other goals they take two cores.
+formal: | $(if $(WITH_TEST),$(RUN_BENCHES))
+	$(if $(WITH_TEST)$(filter mutants,$(GOALS)),FORMAL_JOBS=$${FORMAL_JOBS:-2}) bash dv/formal/run.sh $(BUILD)/formal \
+	  $(FORMAL_TASKS)
 
-mutants:
-	bash dv/scripts/mutants.sh $(BUILD)/mutants
+# One job per mutant, after the bench of its test, whose compiled files the copy takes from the
+# compiler cache. The mutants whose build or run took longest in earlier runs start first.
+FIRST_MUTANTS := M23 M31 M35
+ifneq ($(filter mutants,$(GOALS)),)
+MUTANT_ROWS := $(shell bash dv/scripts/mutants.sh list)
+endif
+MUTANT_IDS = $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
+mutant_test = $(lastword $(subst :, ,$(filter $(1):%,$(MUTANT_ROWS))))
+ORDERED_MUTANTS = $(filter $(MUTANT_IDS),$(FIRST_MUTANTS)) $(filter-out $(FIRST_MUTANTS),$(MUTANT_IDS))
+
+mutants: $(foreach id,$(ORDERED_MUTANTS),$(BUILD)/mutants/$(id).result)
+	bash dv/scripts/mutants.sh summary $(BUILD)/mutants
+
+$(BUILD)/mutants/%.result: $$(call bench_of,$$(call mutant_test,$$*))
+	@COVERAGE=$(COVERAGE) bash dv/scripts/mutants.sh run $(BUILD)/mutants $*
 
 synth:
 	bash syn/flow.sh synth $(BUILD)/syn

@@ -1,29 +1,32 @@
 #!/usr/bin/env bash
-# Apply each mutant of the table to a copy of the tree and run its test
+# Apply a mutant of the table to a copy of the tree and run its test
 #
 # These are deliberate test bugs. A mutant is killed when its test fails,
 # including by the testbench's cycle watchdog. A build error or a wall-clock
-# time-out is not a kill and fails this target. Rows whose test column is
+# time-out is not a kill and fails the summary. Rows whose test column is
 # "pending" belong to units whose tests do not pass yet and are listed, not run.
+#
+# Usage: mutants.sh list | run OUT ID | summary OUT. make mutants builds the
+# benches in the main tree first, so that each copy takes the files that its
+# line does not change from the compiler cache, and runs one job per mutant.
 set -uo pipefail
-out=$(realpath -m "${1:-build/mutants}")
+mode=${1:?usage: mutants.sh list | run OUT ID | summary OUT}
 table=dv/mutants.tsv
-jobs=${MUTANT_JOBS:-$(nproc)}
-mkdir -p "$out"
+[ -f "$table" ] || { echo "mutants: no table $table" >&2; exit 1; }
 
-[ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
-
-# Share one compiler cache across the copies, so each mutant recompiles only what its line changed
-export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
-if command -v ccache > /dev/null; then
-  export SPLIT_BUILD=1
-else
-  echo "== mutants: ccache not installed, so every mutant builds its bench in full"
+# List the rows to run as ID:TEST
+if [ "$mode" = list ]; then
+  tail -n +2 "$table" | awk -F'\t' '$7 != "pending" { print $1 ":" $7 }'
+  exit 0
 fi
+
+out=$(realpath -m "${2:?mutants.sh: no output folder}")
+mkdir -p "$out"
+export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
 
 # Build and run one mutant, printing its result line
 mutant_result() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 out=$7
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -34,7 +37,13 @@ mutant_result() {
   fi
   local build
   build=$(make -C "$copy" -s --no-print-directory "print-build-$test")
-  if ! make -C "$copy" --no-print-directory BUILD=build "build/sim/$build/V$build" > "$out/$id.build.log" 2>&1; then
+  if [ -z "$build" ]; then
+    echo "$id ERROR no run named $test"
+    return
+  fi
+  # Build with the coverage setting of the benches in the main tree, whose compiled files are in the cache
+  if ! make -C "$copy" --no-print-directory BUILD=build COVERAGE="${COVERAGE:-0}" \
+    "build/sim/$build/V$build" > "$out/$id.build.log" 2>&1; then
     echo "$id ERROR build failed"
     return
   fi
@@ -55,44 +64,40 @@ mutant_result() {
   rm -rf "$copy/build/sim"
 }
 
-# Record the result and print it as soon as the mutant finishes
-run_one() {
-  local id=$1 out=$7
-  local started=$SECONDS
-  mutant_result "$@" > "$out/$id.result"
-  echo "$(cat "$out/$id.result") ($((SECONDS - started)) s)"
-}
-export -f mutant_result run_one
-
-# Build every bench that a mutant needs once, unchanged, to fill the cache
-if [ "${SPLIT_BUILD:-0}" = 1 ]; then
-  builds=$(tail -n +2 "$table" | awk -F'\t' '$7 != "pending" { print $7 }' | sort -u |
-    while read -r test; do make -s --no-print-directory "print-build-$test"; done | sort -u)
-  echo "== mutants: fill the compiler cache with" $builds
+# Run one mutant, record its result and print it
+if [ "$mode" = run ]; then
+  id=${3:?mutants.sh: no mutant id}
+  found=0
+  while IFS=$'\t' read -r row file line kind old new test waiver; do
+    if [ "$row" = "$id" ]; then
+      found=1
+      break
+    fi
+  done < "$table"
   started=$SECONDS
-  if ! make --no-print-directory -j"$jobs" BUILD="$out/base" \
-    $(for b in $builds; do echo "$out/base/sim/$b/V$b"; done) > "$out/base.log" 2>&1; then
-    tail -40 "$out/base.log"
-    echo "mutants: the unchanged benches do not build"
-    exit 1
+  rm -f "$out/$id.result"
+  if [ $found = 0 ]; then
+    echo "$id ERROR not in $table" > "$out/$id.result"
+  else
+    mutant_result "$id" "$file" "$line" "$old" "$new" "$test" > "$out/$id.result"
   fi
-  echo "== mutants: cache filled in $((SECONDS - started)) s"
+  echo "$(cat "$out/$id.result") ($((SECONDS - started)) s)"
+  exit 0
 fi
 
-echo "== mutants: deliberate test bugs from $table"
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test waiver; do
-  if [ "$test" = "pending" ]; then
-    echo "$id PENDING unit tests not passing yet" > "$out/$id.result"
-    continue
-  fi
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$out"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+[ "$mode" = summary ] || { echo "mutants: unknown mode $mode"; exit 1; }
+command -v ccache > /dev/null || echo "== mutants: ccache not installed, so every mutant built its bench in full"
 
-echo "== mutants: summary"
+# Report every row, including the pending ones, and fail on a survivor or an error
+echo "== mutants: summary of the deliberate test bugs in $table"
 killed=0 survived=0 errors=0 pending=0 waived=0
 while IFS=$'\t' read -r id file line kind old new test waiver; do
   [ "$id" = id ] && continue
-  result=$(cat "$out/$id.result" 2>/dev/null || echo "$id ERROR no result")
+  if [ "$test" = "pending" ]; then
+    result="$id PENDING unit tests not passing yet"
+  else
+    result=$(cat "$out/$id.result" 2>/dev/null || echo "$id ERROR no result")
+  fi
   if [[ "$result" == *SURVIVED* ]] && [ -n "${waiver:-}" ]; then
     result="$result (waived: $waiver)"
     waived=$((waived + 1))

@@ -5,7 +5,8 @@ name=$1 bin=$2 args=$3 xfail=$4 post=$5 dir=$6
 log=$dir/$name.log
 coverage=$dir/$name.cov.dat
 echo "== run $name"
-rm -f "$coverage"
+mkdir -p "$dir"
+rm -rf "$coverage" "$dir/$name.result" "$dir/$name.time" "${dir:?}/${name:?}"
 started=$SECONDS
 status=FAIL
 if [ ! -x "$bin" ]; then
