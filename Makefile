@@ -8,9 +8,12 @@ export TMPDIR ?= /tmp
 RTL_F := rtl/jd_top.f
 SIM_MODELS_F := rtl/jd_sim_models.f
 VERILATOR ?= verilator
+# Group the generated C++ into the same four files whatever the job count, so that builds with
+# different BUILD_JOBS share the compiler cache
+BUILD_JOBS ?= 4
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -O2 --output-split 20000 \
-	-CFLAGS -O1 -j 4
+	--x-initial unique --x-assign unique -O2 --output-split 20000 --output-groups 4 \
+	-CFLAGS -O1 -j $(BUILD_JOBS)
 
 # Goals of this command, with the default goal named
 GOALS := $(or $(MAKECMDGOALS),all)

@@ -41,8 +41,9 @@ mutant_result() {
     echo "$id ERROR no run named $test"
     return
   fi
-  # Build with the coverage setting of the benches in the main tree, whose compiled files are in the cache
-  if ! make -C "$copy" --no-print-directory BUILD=build COVERAGE="${COVERAGE:-0}" \
+  # Build with the coverage setting of the benches in the main tree, whose compiled files are in
+  # the cache, and with one compiler job, because make counts each mutant as one job
+  if ! make -C "$copy" --no-print-directory BUILD=build COVERAGE="${COVERAGE:-0}" BUILD_JOBS=1 \
     "build/sim/$build/V$build" > "$out/$id.build.log" 2>&1; then
     echo "$id ERROR build failed"
     return
