@@ -16,7 +16,7 @@ table=dv/mutants.tsv
 
 # List the rows to run as ID:TEST
 if [ "$mode" = list ]; then
-  tail -n +2 "$table" | awk -F'\t' '$7 != "pending" { print $1 ":" $7 }'
+  tail -n +2 "$table" | awk -F'\t' '$1 != "" && $7 != "pending" { print $1 ":" $7 }'
   exit 0
 fi
 
