@@ -102,13 +102,14 @@ define run_recipe
   '$($*_POST)' $(BUILD)/runs
 endef
 
-# Within make test each run waits only for its own bench, so the long runs start early. A run
-# asked for alone does not rebuild its bench.
+# Within make test each run waits only for its own bench, so the long runs start early, and every
+# run is made again even if its result is newer than the bench. A run asked for alone does not
+# rebuild its bench.
 CHAIN_RUNS ?= $(if $(WITH_TEST),1)
 bench_of = $(if $($(1)_BUILD),$(BUILD)/sim/$($(1)_BUILD)/V$($(1)_BUILD))
 .SECONDEXPANSION:
 ifeq ($(CHAIN_RUNS),1)
-$(BUILD)/runs/%.result: $$(call bench_of,$$*)
+$(BUILD)/runs/%.result: $$(call bench_of,$$*) FORCE
 	$(run_recipe)
 else
 $(BUILD)/runs/%.result:
@@ -151,7 +152,7 @@ ORDERED_MUTANTS = $(filter $(MUTANT_IDS),$(FIRST_MUTANTS)) $(filter-out $(FIRST_
 mutants: $(foreach id,$(ORDERED_MUTANTS),$(BUILD)/mutants/$(id).result)
 	bash dv/scripts/mutants.sh summary $(BUILD)/mutants
 
-$(BUILD)/mutants/%.result: $$(call bench_of,$$(call mutant_test,$$*))
+$(BUILD)/mutants/%.result: $$(call bench_of,$$(call mutant_test,$$*)) FORCE
 	@COVERAGE=$(COVERAGE) bash dv/scripts/mutants.sh run $(BUILD)/mutants $*
 
 synth:
