@@ -131,7 +131,7 @@ pnr:
 	bash syn/flow.sh pnr $(BUILD)/syn
 
 # Summarize the unit layouts and simulate the netlist of make synth
-.PHONY: pnr-summary gate-reset gate-smoke
+.PHONY: pnr-summary gate-reset gate-smoke gate-e2e
 GATE_NETLIST := $(BUILD)/syn/jd_top/results/asap7/jd_top/base/1_2_yosys.v
 
 pnr-summary:
@@ -141,7 +141,10 @@ gate-reset:
 	bash syn/gate.sh reset $(GATE_NETLIST) $(BUILD)/gate/reset
 
 gate-smoke:
-	bash syn/gate.sh smoke $(GATE_NETLIST) $(BUILD)/gate/smoke
+	JOBS=$(JOBS) bash syn/gate.sh smoke $(GATE_NETLIST) $(BUILD)/gate/smoke
+
+gate-e2e:
+	bash syn/gate.sh e2e $(GATE_NETLIST) $(BUILD)/gate/smoke
 
 clean:
 	rm -rf $(BUILD)

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # Gate-level simulation of the synthesized jd_top
 set -euo pipefail
-check=${1:?usage: gate.sh reset|smoke NETLIST OUTPUT_DIR}
+check=${1:?usage: gate.sh reset|smoke|e2e NETLIST OUTPUT_DIR}
 netlist=$(realpath -m "${2:?netlist missing}")
 out=$(realpath -m "${3:?output folder missing}")
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+liberty=("$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE,SEQ}_RVT_TT_nldm_*.lib*)
 export TMPDIR=/tmp
 cd "$root"
 
@@ -41,18 +42,62 @@ case $check in
     finish "$out/reset.log"
     ;;
   smoke)
-    # Build tb_top around the netlist and run the top_smoke test
+    # Replace every cell instance by the logic of its liberty function and keep the design modules. Verilator
+    # spends more than an hour deciding the inlining of several hundred thousand cell instances.
+    echo "== gate: Yosys inlines the liberty cell functions into the netlist"
+    rm -f "$out/netlist.sha1"
+    script=""
+    for lib in "${liberty[@]}"; do
+      script+="read_liberty -ignore_miss_func $lib; "
+    done
+    script+="write_verilog -noattr $out/liberty_cells.v; read_verilog -sv -lib $(echo rtl/sim/*.sv); "
+    script+="read_verilog $netlist; hierarchy -check -top jd_top; setattr -mod -set keep_hierarchy 1 jd_*; "
+    script+="flatten; opt_clean -purge; write_verilog -noattr $out/jd_top_cells.v"
+    yosys -q -l "$out/cells.log" -p "$script" > /dev/null \
+      || { tail -20 "$out/cells.log"; echo "gate smoke: Yosys FAIL"; exit 1; }
+
+    # Compare every cell type of the netlist between its liberty function and the PDK model in Icarus
+    echo "== gate: liberty cells against the PDK cell models"
+    sed -E 's/^module (\w+_ASAP7_75t_R)\(/module \1_lib(/' "$out/liberty_cells.v" > "$out/liberty_cells_lib.v"
+    python3 syn/gate_cells.py "$out/liberty_cells_lib.v" "$netlist" "$out/tb_gate_cells.v"
+    iverilog -g2012 -o "$out/tb_gate_cells.vvp" -s tb_gate_cells "$out/tb_gate_cells.v" "$out/liberty_cells_lib.v" \
+      "${libs[@]}" > "$out/cells_build.log" 2>&1 \
+      || { tail -20 "$out/cells_build.log"; echo "gate smoke: cell bench build FAIL"; exit 1; }
+    vvp -n "$out/tb_gate_cells.vvp" > "$out/cells_check.log" 2>&1 || true
+    if ! grep -q "^TEST PASSED" "$out/cells_check.log"; then
+      grep -E "MISMATCH|^gate cells" "$out/cells_check.log" | head -20
+      echo "gate smoke: cell comparison FAIL"
+      exit 1
+    fi
+    grep "^gate cells" "$out/cells_check.log"
+
+    # Build tb_top around the netlist and run the top_smoke test. The C++ is compiled file by file without
+    # optimization and after Verilator has exited, because it is several hundred MB.
     echo "== gate: Verilator build of tb_top around the netlist"
-    # Pin the bench to picoseconds, because the cell models carry a timescale of their own
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
-      --x-assign unique --timescale 1ps/1ps -O1 --output-split 20000 -CFLAGS -O1 -j "${JOBS:-2}" \
-      -Mdir "$out/obj" -f dv/builds/gate_top.f "$netlist" "${libs[@]}" \
+    verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+      --x-assign unique --timescale 1ps/1ps -O1 --output-split 50000 --output-groups 0 \
+      -Mdir "$out/obj" -f dv/builds/gate_top.f -CFLAGS -O0 "$out/jd_top_cells.v" \
       --top-module tb_top -o Vgate_top > "$out/smoke_build.log" 2>&1 \
+      || { tail -40 "$out/smoke_build.log"; echo "gate smoke: Verilator FAIL"; exit 1; }
+    echo "== gate: C++ build"
+    make -C "$out/obj" -f Vtb_top.mk -j "${JOBS:-2}" >> "$out/smoke_build.log" 2>&1 \
       || { tail -40 "$out/smoke_build.log"; echo "gate smoke: build FAIL"; exit 1; }
+    sha1sum "$netlist" | cut -d' ' -f1 > "$out/netlist.sha1"
     echo "== gate: top_smoke on the netlist"
     "$out/obj/Vgate_top" +verilator+rand+reset+2 +verilator+seed+7 +seed=1 +test=smoke +max_cycles=20000 \
       +dump_dir="$out/smoke" > "$out/smoke.log" 2>&1 || true
     finish "$out/smoke.log"
+    ;;
+  e2e)
+    # Run top_e2e on the bench that the smoke check built from the same netlist
+    if [ ! -x "$out/obj/Vgate_top" ] || [ "$(sha1sum "$netlist" | cut -d' ' -f1)" != "$(cat "$out/netlist.sha1")" ]; then
+      echo "gate e2e: no bench of this netlist in $out, run make gate-smoke first"
+      exit 1
+    fi
+    echo "== gate: top_e2e on the netlist"
+    "$out/obj/Vgate_top" +verilator+rand+reset+2 +verilator+seed+7 +seed=2 +test=e2e +max_cycles=400000 \
+      +dump_dir="$out/e2e" > "$out/e2e.log" 2>&1 || true
+    finish "$out/e2e.log"
     ;;
   *)
     echo "gate: unknown check $check"
