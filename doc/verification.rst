@@ -40,7 +40,9 @@ The runs and what each one checks are listed below. A run marked as a known issu
 
    * - Run
      - Checks
-   * - ``top_smoke``, ``top_e2e``
+   * - ``top_smoke``
+     - Register access straight after reset: ID, version and status values, an interrupt enable written and read back, PSLVERR on a write to a read-only register.
+   * - ``top_e2e``
      - Pulses of a few thousand bins from ADC samples through the AXI memory to the trace stream with the free-running time base: every sample, header field, trailer count, written record, launch edge and PPS edge against the reference model.
    * - ``top_phase``
      - Phase steps against float64 on the same ADC samples, bins above the fading threshold, with the NumPy check ``check_phase.py`` on the exported stimulus. It prints the RMS and peak error against the 1 mrad and 4 mrad targets.

@@ -18,6 +18,7 @@ Command                                     Result
 ``make pnr-summary``                        One line per laid-out unit: routed, DRC count, slacks, cells
 ``make gate-reset``                         The synthesized ``jd_top`` in Icarus, from an unknown state
 ``make gate-smoke``                         The synthesized ``jd_top`` in ``tb_top``, test ``top_smoke``
+``make gate-e2e``                           Test ``top_e2e`` on the bench that ``make gate-smoke`` built
 ==========================================  ===============================================================
 
 ``JD_DESIGN`` can hold a list of module names, which are run one after the other. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing.
@@ -208,26 +209,35 @@ Layout of the time base
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-Both checks take the netlist that ``make synth`` writes (``1_2_yosys.v``, the last netlist of synthesis, which the flow reads back into its database) and the PDK's RVT cell models. The fakeram macros use the project's own simulation models. The netlist is simulated as it is, without timing.
+The checks take the netlist that ``make synth`` writes (``1_2_yosys.v``, the last netlist of synthesis, which the flow reads back into its database). The fakeram macros use the project's own simulation models. The netlist is simulated as it is, without timing.
 
-``make gate-reset`` builds ``dv/gate/tb_gate_reset.sv`` around the netlist in Icarus, where every flip-flop and macro word starts unknown. It holds ``rst_ni`` low for 20 cycles and expects every VALID, ``pready_o``, ``launch_ser_o`` and ``pps_out_ser_o`` to be 0 from the first clock edge on. It then releases reset and checks after each of the next 400 cycles that no control output is unknown. The control outputs are ``pready_o``, ``pslverr_o``, every AXI4 VALID and READY that the block drives, ``m_axis_tvalid_o``, ``irq_o``, the three DAC pins, ``launch_ser_o`` and ``pps_out_ser_o``. Last, ``pready_o`` must be high. The check was also run on a copy of the netlist in which the reset synchronizer's two flip-flops had their reset input tied off, as a deliberate test fault, and it failed there with every control output unknown from the first cycle.
+``make gate-reset`` builds ``dv/gate/tb_gate_reset.sv`` around the netlist and the PDK's RVT cell models in Icarus, where every flip-flop and macro word starts unknown. It holds ``rst_ni`` low for 20 cycles and expects every VALID, ``pready_o``, ``launch_ser_o`` and ``pps_out_ser_o`` to be 0 from the first clock edge on. It then releases reset and checks after each of the next 400 cycles that no control output is unknown. The control outputs are ``pready_o``, ``pslverr_o``, every AXI4 VALID and READY that the block drives, ``m_axis_tvalid_o``, ``irq_o``, the three DAC pins, ``launch_ser_o`` and ``pps_out_ser_o``. Last, ``pready_o`` must be high. The check was also run on a copy of the netlist in which the reset synchronizer's two flip-flops had their reset input tied off, as a deliberate test fault, and it failed there with every control output unknown from the first cycle.
 
-``make gate-smoke`` builds ``tb_top`` around the netlist in Verilator and runs ``top_smoke`` with the arguments of ``make test``. It starts from random initial state, as the RTL runs do. The bench names no signal inside ``jd_top``, so only the RTL file list, the time base's bound assertions and the coverage monitors are left out (``dv/builds/gate_top.f``).
+``make gate-smoke`` builds ``tb_top`` around the netlist in Verilator and runs ``top_smoke`` with the arguments of ``make test``. It starts from random initial state, as the RTL runs do. The bench names no signal inside ``jd_top``, so only the RTL file list, the time base's bound assertions and the coverage monitors are left out (``dv/builds/gate_top.f``). ``make gate-e2e`` runs ``top_e2e``, also with the arguments of ``make test``, on the bench that ``make gate-smoke`` built, and refuses to run when that bench was built from another netlist. Both tests check as they do on the RTL, and ``top_e2e`` compares the traces, written records and phase steps of its pulses with the reference model.
 
-===================  ===================================  ===========================================
+Verilator does not take the netlist with the PDK's Verilog cell models in reasonable time. It weighs the inlining of every cell instance against all other instances of the same cell, which for 385,816 instances had not finished after more than an hour. Yosys therefore first replaces every cell instance by the logic of its function in the PDK's RVT liberty files at the typical corner, and keeps the design modules and the fakeram macros as they are. What Verilator builds is thus the synthesized netlist with the cell functions inlined by Yosys, not the PDK's Verilog cell models. To show that the two agree, an Icarus bench compares every cell type of the netlist between its liberty function and its PDK model before the build, with no difference allowed in four-state values. A gate gets every input word, and a flip-flop gets 4,000 random steps of clock, data, reset and set. The bench reports a deliberate test fault planted in a copy of the liberty cells, in an AND2 or in the asynchronous reset of a flip-flop. Verilator is a two-state simulator, so the unknown values of the PDK models are checked by ``make gate-reset`` only.
+
+The Verilator run writes about 290 MB of C++, which is compiled without optimization, file by file, after Verilator has exited, so that the two do not hold memory at the same time. ``JOBS`` sets the parallel compile jobs.
+
+===================  ===================================  ==============================================================
 Target               Netlist                              Result
-===================  ===================================  ===========================================
+===================  ===================================  ==============================================================
 ``make gate-reset``  First whole-design synthesis         Passed, 0 errors in 20 + 400 cycles
 ``make gate-reset``  Second whole-design synthesis        Passed, 0 errors in 20 + 400 cycles
-``make gate-smoke``  First whole-design synthesis         Not finished, see the checks not run
-===================  ===================================  ===========================================
+``make gate-smoke``  Second whole-design synthesis        Passed, 72 cell types equal to the PDK models, ``top_smoke`` passed
+``make gate-e2e``    Second whole-design synthesis        Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
+===================  ===================================  ==============================================================
+
+``make gate-smoke JOBS=2`` took 16 min 12 s at a peak of 6.4 GB, on a machine that was also running a layout and other builds at a load average of 12 to 16. Yosys took 2 min 33 s (4.0 GB), the cell comparison 16 s, Verilator 7 min 1 s (6.2 GB) and the C++ compile 6 min 21 s. ``top_smoke`` itself is short. It resets the block and runs 37 cycles of register accesses. It checks the ID, version and status registers after reset, an interrupt enable written and read back, and PSLVERR on a write to a read-only register, with the memory checker, scoreboard and stream parser at zero errors, but it sends no pulse through the sample path.
+
+``top_e2e`` carries six pulses of 2,048 bins from the ADC samples through the memory to the trace stream. ``make gate-e2e`` took 4 min 11 s at 43 MB, and the trace summary and phase-step errors (RMS 0.1754 mrad, peak 1.3104 mrad) are those of the RTL run of ``make test``.
 
 Checks not run
 ~~~~~~~~~~~~~~
 
 The following checks were not run, or did not complete, and none of them counts as passed.
 
-* ``make gate-smoke`` did not finish. Verilator was still elaborating the first netlist (4.3 GB, no C++ written yet) after more than 55 minutes, so ``top_smoke`` was not run at gate level and the requirement that the netlist passes one top-level test is unmet.
+* The gate-level tests run without timing, so they show the netlist's function only. No SDF annotation or timing simulation was run.
 * ``make pnr`` finished on the trace packer and the ADC capture in this release. The gauge filter layout of the final RTL was still in detailed routing. The other seven units have no layout of the final RTL. The time base layout above is of an earlier version, and the phase demodulator's layout was stopped in detailed routing.
 * The whole design was not laid out, so the BC hold failures on the macro data pins after synthesis were not shown to be repaired in the full design.
 
