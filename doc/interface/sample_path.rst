@@ -60,6 +60,8 @@ Windows may follow each other without a gap, but they never overlap. The capture
 
 A refused launch opens no window, so no bin, record request, record write or trace exists for it, and its pulse index is missing from the trace stream. For every refused launch the capture asserts the ``win_overlap`` event for one cycle, at c_L + 2 in the first case and at c_0 + 4 in the second. The event increments CNT_WIN_OVERLAP and sets IRQ_STATUS.WIN_OVERLAP. A launch whose window length is 0 is ignored without an event, and APPLY never passes such a length.
 
+The refusal is made by the capture after the launch has left, so everything ahead of the capture treats a refused launch as a launch. Its gate is sent on ``launch_ser_o``, it counts in CNT_LAUNCHED, and it uses up its grid index, its ring entry and its acquisition sequence number. It is the previous pulse of the launch after it, both for the record tags and for the reinitialized and high-pass reset rules (see Pulses and configuration). When the first pulse after an ARM is refused, the pulse after it is therefore not reinitialized unless its own configuration differs. A refused launch also makes the first of the NCO loads below, but never the second.
+
 The control rejects a window that does not fit in the period with one bin of margin, so a launch is refused only when the time base addend is well above nominal (about 7 ppm at full window length) or when a commanded time step brings a launch close to the previous one. The pulse that follows a refused launch expects the refused pulse's records, which were never written, so none of its bins is HIT and all of them are reinitialized. The pulse after it is normal again.
 
 Note that the filters of bin b use the samples of port cycles c_0 + 2b - 53 to c_0 + 2b + 54, so the first and last bins of a window also hold samples from outside it.
@@ -87,7 +89,11 @@ The NCO is a 32-bit phase accumulator that free-runs from reset. The phase advan
 * a cycle outside any window whose ``ring_idx`` differs from that of the cycle before, which is c_L - 1 for a launch outside a window and the first cycle after the window for a launch during one,
 * the first cycle of a pulse's bin 0 (c_0).
 
-The first load gives the pulse its increment from its launch on, so that the samples ahead of its bin 0, which the filters also use, are mixed with the pulse's own frequency. The second repeats it. It matters only when a pulse has the same ring index as the one before, which can happen only for the first pulse after reset or arming. With a constant increment the phase of lane i at port cycle c is
+The first load gives the pulse its increment from its launch on, so that the samples ahead of its bin 0, which the filters also use, are mixed with the pulse's own frequency. The second repeats it. It matters only when a pulse has the same ring index as the one before, which happens only for the first launch after reset. Every later launch, including the first one after an ARM, has a ring index other than that of the launch before it.
+
+A refused launch makes the first load as any launch does, because its ring index is on ``ring_idx`` outside windows from c_L - 1 on. Its increment is therefore loaded at c_L - 1, or at the first cycle after a window that is open then. It makes no load at c_0, since it has no bin 0. The increment it loads stays in force until the next launch loads its own, and a change that it makes counts as a change for the unsettled bins of later pulses (see Changing the NCO increment). A window that ends within 54 cycles of such a load has its last bins mixed partly with the refused launch's increment, as for any load after a window.
+
+With a constant increment the phase of lane i at port cycle c is
 
 ::
 
@@ -220,9 +226,9 @@ A pulse gets its increment at c_L - 1 or later, and at the latest at c_0 (see NC
 
    c_0 + 2b - 53 < c_N
 
-The downconverter outputs zero in both parts of both channels of every unsettled bin. With d = c_0 - c_N, bins 0 to floor((52 - d) / 2) are unsettled when d ≤ 52, and none is when d ≥ 53. So a launch outside a window, whose load comes at c_L - 1, leaves no bin unsettled when its window starts 53 cycles or more after c_L - 1 (a window offset of about 106 samples or more). At most bins 0 to 26 are unsettled, when the change comes at c_0 itself. That happens for a pulse whose window follows the previous window without a gap and for a pulse with the same ring index as the pulse before it (the first pulse after reset or arming). A load that returns to an earlier increment is a change too. After reset the increment is 0x3000_0000 and no change has happened.
+The downconverter outputs zero in both parts of both channels of every unsettled bin. With d = c_0 - c_N, bins 0 to floor((52 - d) / 2) are unsettled when d ≤ 52, and none is when d ≥ 53. So a launch outside a window, whose load comes at c_L - 1, leaves no bin unsettled when its window starts 53 cycles or more after c_L - 1 (a window offset of about 106 samples or more). At most bins 0 to 26 are unsettled, when the change comes at c_0 itself. That happens for a pulse whose window follows the previous window without a gap and for a pulse with the same ring index as the pulse before it (the first launch after reset). A load that returns to an earlier increment is a change too. After reset the increment is 0x3000_0000 and no change has happened.
 
-A pulse with unsettled bins has a changed increment, or follows a refused launch, so it is reinitialized and its own output is invalid. Its zero samples are stored in the records, so in the next pulse these bins have z = 0 and the demodulator reports them faded. Their output is the invalid code, their phase holds, they count in the trailer's faded field and in CNT_FADE, and every bin paired with one of them is invalid too. From the pulse after that on they are normal. Every other bin keeps its samples.
+A pulse with unsettled bins either has a changed increment, so it is reinitialized, or follows a refused launch, so none of its bins is HIT. Its own output is invalid in both cases. Its zero samples are stored in the records, so in the next pulse these bins have z = 0 and the demodulator reports them faded. Their output is the invalid code, their phase holds, they count in the trailer's faded field and in CNT_FADE, and every bin paired with one of them is invalid too. From the pulse after that on they are normal. Every other bin keeps its samples.
 
 Reset
 -----

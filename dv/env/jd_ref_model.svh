@@ -79,6 +79,7 @@ class jd_expected;
   jd_pulse_cfg cfg;
   bit reinit;
   bit hp_reset;
+  bit after_refused;
   int value[];
   bit dont_care[];
   int tolerance[];
@@ -135,9 +136,19 @@ class jd_ref_model;
   static longint window_launch;
   static longint window_c0;
 
-  // First cycle after the last window, and the reset that the NCO state belongs to
+  // First and one past the last cycle of the last window, and the reset that the sample path state belongs to
+  longint last_window_c0 = -1;
   longint last_window_end = -1;
   longint nco_cycle_r = -1;
+
+  // Launches since the last reset, and whether the last one was refused by the capture
+  bit launched_since_reset;
+  bit after_refused;
+  int unsigned launch_events;
+  int unsigned win_overlap_events;
+
+  // Increment change made by the last refused launch at the end of the window before it, or -1
+  longint refused_tail_change = -1;
 
   // Bins of the last pulse left unsettled by an increment change
   int unsigned unsettled_bins;
@@ -172,6 +183,58 @@ class jd_ref_model;
     window_c0 = c0;
   endfunction
 
+  // Return to the state that reset leaves, once for each new cycle R
+  function void follow_reset(longint cycle_r);
+    if (cycle_r == nco_cycle_r) return;
+    nco_in_force = 32'h3000_0000;
+    last_window_c0 = -1;
+    last_window_end = -1;
+    launched_since_reset = 0;
+    after_refused = 0;
+    nco_cycle_r = cycle_r;
+  endfunction
+
+  // First port cycle of the slot that holds the window start of a launch at port position launch_pos
+  static function longint window_start(jd_pulse_cfg cfg, longint cycle_r, longint launch_pos);
+    longint c0 = (launch_pos + 4 * longint'(cfg.win_offset)) >>> 3;
+    if (((c0 - cycle_r) % 2) != 0) c0--;
+    return c0;
+  endfunction
+
+  // Capture decision: refuse a launch that comes before the last window has opened, or whose window
+  // would start while the last one is still open
+  function bit accepts_launch(jd_pulse_cfg cfg, longint cycle_r, longint launch_pos);
+    follow_reset(cycle_r);
+    return (launch_pos >>> 3) >= last_window_c0 && window_start(cfg, cycle_r, launch_pos) >= last_window_end;
+  endfunction
+
+  // Load the increment of a launch's ring index, at c_L - 1 or at the end of a window open then
+  // Only the first launch since reset keeps the ring index of the cycle before, so it makes no such load
+  function void load_at_launch(jd_pulse_cfg cfg, longint launch_cycle, ref longint changed);
+    longint load = launch_cycle - 1;
+    if (!launched_since_reset) return;
+    if (load < last_window_c0 && cfg.nco_inc != nco_in_force)
+      $error("reference model: increment change by a launch ahead of a pending window is not modelled");
+    if (last_window_end > load) load = last_window_end;
+    if (cfg.nco_inc != nco_in_force) changed = load;
+    nco_in_force = cfg.nco_inc;
+  endfunction
+
+  // Follow a launch that the capture refuses. It opens no window and has no load at c_0, but its ring
+  // index and sequence number are used up, so the next pulse finds no record of its own predecessor.
+  function void refuse_launch(jd_pulse_cfg cfg, longint cycle_r, longint launch_pos);
+    longint changed = -1;
+    follow_reset(cycle_r);
+    load_at_launch(cfg, launch_pos >>> 3, changed);
+    refused_tail_change = (changed >= 0 && changed == last_window_end) ? changed : -1;
+    prev_cfg = cfg;
+    armed_fresh = 0;
+    after_refused = 1;
+    launched_since_reset = 1;
+    launch_events++;
+    win_overlap_events++;
+  endfunction
+
   // Follow the NCO loads of a pulse and return how many of its first bins are unsettled
   function int unsigned nco_loads(jd_pulse_cfg cfg);
     longint changed = -1;
@@ -181,26 +244,15 @@ class jd_ref_model;
       return 0;
     end
     window_noted = 0;
-
-    // Restore the reset increment after a reset
-    if (window_cycle_r != nco_cycle_r) begin
-      nco_in_force = 32'h3000_0000;
-      last_window_end = -1;
-      nco_cycle_r = window_cycle_r;
-    end
-
-    // Load when the ring index changes, at c_L - 1 or after a window still open then
-    if (!armed_fresh) begin
-      longint load = window_launch - 1;
-      if (last_window_end > load) load = last_window_end;
-      if (cfg.nco_inc != nco_in_force) changed = load;
-      nco_in_force = cfg.nco_inc;
-    end
+    follow_reset(window_cycle_r);
+    load_at_launch(cfg, window_launch, changed);
 
     // Load again at c_0, which changes the increment only for a pulse with the ring index of the one before
     if (cfg.nco_inc != nco_in_force) changed = window_c0;
     nco_in_force = cfg.nco_inc;
+    last_window_c0 = window_c0;
     last_window_end = window_c0 + 2 * longint'(cfg.win_length);
+    launched_since_reset = 1;
     if (changed < 0) return 0;
     distance = window_c0 - changed;
     return distance >= 53 ? 0 : int'((52 - distance) / 2) + 1;
@@ -252,6 +304,7 @@ class jd_ref_model;
     exp.cfg = cfg;
     exp.reinit = armed_fresh || (prev_cfg != null && cfg.geometry_differs(prev_cfg));
     exp.hp_reset = prev_cfg != null && cfg.filter_differs(prev_cfg);
+    exp.after_refused = after_refused;
     exp.value = new[length];
     exp.dont_care = new[length];
     exp.tolerance = new[length];
@@ -274,7 +327,7 @@ class jd_ref_model;
     // Demodulate every bin against its record
     for (int b = 0; b < int'(length); b++) begin
       real zr, zi, mag, step_real;
-      hit[b] = !exp.reinit && !(b < stream_bad.size() && stream_bad[b]);
+      hit[b] = !exp.reinit && !after_refused && !(b < stream_bad.size() && stream_bad[b]);
       bin_stream[b] = !exp.reinit && !hit[b];
       if (!hit[b]) begin
         step[b] = 0;
@@ -408,6 +461,8 @@ class jd_ref_model;
     end
     prev_cfg = cfg;
     armed_fresh = 0;
+    after_refused = 0;
+    launch_events++;
     pulses++;
     return exp;
   endfunction
