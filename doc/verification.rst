@@ -144,6 +144,16 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - At the top level, with reference edges placed on the block's own interval boundaries: steps of +1 and -1 s while locked (LOCKED kept, PHASE_ERR 0, every DAC word unchanged, REF_TS seconds), a refused sub-second step, every timing rule of the register writes with the contents of WRITE_REFUSAL, and a second reference loss with CNT_REF_LOSS, IRQ REF_LOSS and the status flags.
    * - ``win_overlap_step``
      - A forward step just after an ARM brings the new run's first launch, which has no spacing check, before the window of the previous run's last launch has opened. The capture refuses it with CNT_WIN_OVERLAP and IRQ WIN_OVERLAP and no trace, and the same ARM without the step is accepted.
+   * - ``top_step_open_window``
+     - Three runs armed back to back, each right after the last launch of the one before: the second 30 us ahead, which is accepted, and the third 30 us ahead followed by a forward step of 25 us, which brings its first launch while the second run's last window is still open. The reference model decides every refusal from the window timing and follows the refused launch as the sample path specification states (no window and no load at c_0, while its ring entry, its sequence number and its first NCO load are used as for any launch). Every trace, trailer, written record and stepped-run launch edge is compared with the model, the launch after the refused one has every bin streamer-invalidated and is not reinitialized, its tag lies one further from the last tag than across the plain ARM, and CNT_WIN_OVERLAP, IRQ WIN_OVERLAP, CNT_LAUNCHED and the late, skipped, stale and R error counts must equal the model's.
+   * - ``top_step_open_window_nco``
+     - The same with the second run at an NCO increment 2^31 from the others, so the increment loads of the ARM and of the refused launch decide how many head bins of the following pulses are unsettled. Known issue, see the README.
+   * - ``top_step_open_window_arm_tag``
+     - The same as ``top_step_open_window``, and the tag of the first pulse after an ARM must follow the last launch's by one, because the acquisition sequence number counts launches. Known issue, see the README.
+   * - ``top_step_after_reset``
+     - STATUS read once after each of several resets, in each cycle from R to R + 7 and from R + 62 to R + 69, and a CMD.STEP set up in cycle R, R + 1, R + 2, R + 3, R + 4, R + 66 or R + 67 after a reset: STEP_BUSY as the timing specification gives it (1 in R to R + 2 and R + 4 to R + 66), each command refused with PSLVERR and WRITE_REFUSAL or taken, a taken step held until the resynchronization after reset ends and applied in its cycle J, and the TIME registers read every 20 cycles equal to the counting rule with the step and never decreasing.
+   * - ``top_step_rollover``
+     - Steps of nearly 10^9 ns forward and backward, with and without whole seconds and a fraction, whose cycle J - 1 lies just before a seconds boundary or just after one, and steps of plus and minus 10^9 ns, which are taken as zero. A step placed first sets the time exactly, and the TIME registers before, in and after cycle J must equal the counting rule computed in the testbench, with the nanoseconds below 10^9.
    * - ``top_rand_draws``
      - Draws of every constrained-random class, 50 of each pulse set and profile, with each APPLY check broken in turn, each checked against the rules by a function written apart from the constraints. Every legal and illegal pulse set is armed, and APPLY_STATUS must give exactly the reasons that the rules give. The run fails when a corner of interest was never drawn.
    * - ``top_random_geom``

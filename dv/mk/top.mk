@@ -109,3 +109,26 @@ top_servo_lock_min_long_ARGS := +seed=64 +test=servo_lock +offset=min +window=20
 RUNS += top_servo_fullscale
 top_servo_fullscale_BUILD := top
 top_servo_fullscale_ARGS := +seed=65 +test=servo_lock +fullscale +window=10 +ref_interval=100000 +max_cycles=3500000
+
+# Commanded steps: right after reset, across a seconds rollover, and into a window that is still open
+RUNS += top_step_after_reset
+top_step_after_reset_BUILD := top
+top_step_after_reset_ARGS := +seed=66 +test=step_after_reset +max_cycles=20000
+
+RUNS += top_step_rollover
+top_step_rollover_BUILD := top
+top_step_rollover_ARGS := +seed=67 +test=step_rollover +max_cycles=20000
+
+RUNS += top_step_open_window
+top_step_open_window_BUILD := top
+top_step_open_window_ARGS := +seed=68 +test=step_open_window +max_cycles=200000
+
+RUNS += top_step_open_window_nco
+top_step_open_window_nco_BUILD := top
+top_step_open_window_nco_ARGS := +seed=69 +test=step_open_window +nco_change +max_cycles=200000
+top_step_open_window_nco_XFAIL := the pulse after a refused launch zeroes head bins as if the refused launch had loaded no increment
+
+RUNS += top_step_open_window_arm_tag
+top_step_open_window_arm_tag_BUILD := top
+top_step_open_window_arm_tag_ARGS := +seed=70 +test=step_open_window +arm_tag_rule +max_cycles=200000
+top_step_open_window_arm_tag_XFAIL := the first pulse after an ARM that follows launches gets a tag two above the last launch's

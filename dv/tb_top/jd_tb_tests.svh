@@ -1585,9 +1585,11 @@
         "irq": test_irq();
         "win_overlap", "nco_retune", "carrier_shift", "full_scale": run_sample_test(name);
         "cov_modes", "cov_nco", "cov_arm_selection": run_cov_test(name);
+        "step_after_reset", "step_rollover", "step_open_window": run_step_test(name);
         default: check(0, {"unknown test ", name});
       endcase
     endtask
 
 `include "jd_tb_sample_tests.svh"
 `include "jd_tb_cov_tests.svh"
+`include "jd_tb_step_tests.svh"
