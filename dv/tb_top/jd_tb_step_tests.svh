@@ -130,8 +130,9 @@
         if (o >= 8 && o < 62) continue;
         reset_for_steps();
         apb_at(0, RegStatus, 32'h0, env.cycle_r + o, data, err);
-        check(!err && data[10] == reset_busy(o), $sformatf("STATUS read set up in cycle R + %0d: STEP_BUSY %0d, expected %0d",
-                                                           o, data[10], reset_busy(o)));
+        check(!err && data[10] == reset_busy(o),
+              $sformatf("STATUS read set up in cycle R + %0d: STEP_BUSY %0d, expected %0d", o, data[10],
+                        reset_busy(o)));
         $display("[%0d] STATUS read set up in cycle R + %0d: STEP_BUSY %0d", env.cycle, o, data[10]);
       end
 
@@ -162,7 +163,8 @@
           check(data == {4'h0, RegCmd, 13'h0, 3'b100},
                 $sformatf("WRITE_REFUSAL 0x%08h after the refused CMD.STEP, expected 0x%08h", data,
                           {4'h0, RegCmd, 13'h0, 3'b100}));
-          time_span(longint'(env.cycle) + 4, r_cycle + 220, $sformatf("refused step at R + %0d", offsets[i]), last_value);
+          time_span(longint'(env.cycle) + 4, r_cycle + 220, $sformatf("refused step at R + %0d", offsets[i]),
+                    last_value);
           $display("[%0d] CMD.STEP set up in cycle R + %0d refused, time unstepped to R + 220", env.cycle,
                    offsets[i]);
           continue;
