@@ -106,6 +106,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - At the top level through the closed-loop timing plant with a random offset: the header flags and servo counters through a reference loss at 100 us, and lock within 30 intervals at 1 ms with traces flowing.
    * - ``top_servo_lock_max``, ``top_servo_lock_min``
      - At the top level with the DAC pins fed back into the timing plant, from +2 and -2 ppm with random-walk drift at 1 ms: lock within 30 intervals, then output PPS minus reference PPS at the plant's pins below 150 ps RMS and 500 ps peak over 20 intervals, with traces flowing. Every trace's header flags, the servo counters after every interval and every DAC frame are compared with the servo model. ``top_servo_lock_max_long`` and ``top_servo_lock_min_long`` measure the same over 200 intervals and are run by name only (``make run-top_servo_lock_max_long``).
+   * - ``servo_top_whole_second``
+     - The same closed loop at 100 us with software steps of -1 s and then +1 s through CMD.STEP once locked. The -1 s step wraps the seconds below zero. STATUS.LOCKED must stay set, the TIME registers after each step must equal the servo model's time with the step applied at its cycle J (modulo 2^48 s), and every DAC frame, header flag and servo counter must match the servo model, which is told of each step.
    * - ``top_servo_fullscale``
      - The same closed loop at 100 us while the converters are driven with synthesized input near, at and past full scale, changing level every interval, with the unit assertions enabled and overrange reported in the trailers.
    * - ``step_busy_hold``, ``ref_step_edge``, ``step_catchup``, ``armed_latency``, ``launch_residual``

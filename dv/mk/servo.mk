@@ -93,6 +93,11 @@ RUNS += servo_top_flags
 servo_top_flags_BUILD := top
 servo_top_flags_ARGS := +seed=51 +test=servo_lock +servo_loss +ref_interval=100000 +max_cycles=3000000
 
+# Top level: whole-second steps through CMD.STEP while locked at 100 us, with the VCXO fed from the DAC pins
+RUNS += servo_top_whole_second
+servo_top_whole_second_BUILD := top
+servo_top_whole_second_ARGS := +seed=57 +test=servo_lock +whole_steps +ref_interval=100000 +max_cycles=3000000
+
 # Top level: raise, mask, clear and raise again every servo interrupt at 100 us, with shaped reference edges
 RUNS += servo_top_irq
 servo_top_irq_BUILD := top

@@ -288,6 +288,7 @@
     // Loop lock through the closed-loop plant with traces flowing, header flags and servo counters against the model
     task test_servo_lock();
       bit with_loss = $test$plusargs("servo_loss");
+      bit whole_steps = $test$plusargs("whole_steps");
       bit fullscale = $test$plusargs("fullscale");
       jd_pulse_cfg cfg = base_cfg();
       servo_regs_t regs;
@@ -363,6 +364,60 @@
               $sformatf("irq_o rose for LOCK_GAINED in cycle %0d, model locks in cycle %0d", irq_rise_cycle,
                         model_lock));
         check(lock_intervals <= 30.0, $sformatf("lock after %0.2f intervals, target 30", lock_intervals));
+      end
+
+      // Step by -1 s and back by +1 s through CMD.STEP while locked. The steps keep the phase within the
+      // interval, so the model, told of each step at its cycle J, predicts every later DAC word as before.
+      if (whole_steps) begin
+        longint seconds[2] = '{-1, 1};
+        foreach (seconds[i]) begin
+          longint access, effect;
+          servo_wait(2 * interval_cycles);
+          reg_write(RegStepSecLo, 32'(seconds[i]));
+          reg_write(RegStepSecHi, 32'(seconds[i] >>> 32) & 32'hFFFF);
+          reg_write(RegStepNs, 32'h0);
+          reg_write(RegStepFrac, 32'h0);
+          reg_write(RegCmd, 32'h1 << CmdStep);
+          access = longint'(env.apb.done_cycle) - 1;
+          effect = access + 65;
+          check(servo.steps.size() == 0 || servo.steps[servo.steps.size()-1].cycle + 64 < access,
+                "a servo step is in progress at the software step");
+          while (longint'(env.cycle) <= effect) wait_cycles(16);
+          servo_predict(effect - 1);
+          servo.apply_step(effect, jd_servo_model::tu_t'(seconds[i]) * jd_servo_model::tu_t'(1_000_000_000) *
+                           jd_servo_model::NsTu);
+          reg_read(RegStatus, status);
+          check(status[StatusLocked], $sformatf("STATUS.LOCKED clear after a step of %0d s", seconds[i]));
+
+          // Read the time through APB and compare it with the model's stepped time
+          begin
+            logic [31:0] lo, hi, nsv, frac;
+            longint at;
+            jd_servo_model::tu_t value, expected;
+
+            // Seconds wrap modulo 2^48, which the step of -1 s reaches this early after reset
+            jd_servo_model::tu_t wrap = (jd_servo_model::tu_t'(1) <<< 48) * jd_servo_model::tu_t'(1_000_000_000) *
+                jd_servo_model::NsTu;
+            reg_read(RegTimeSecLo, lo);
+            at = longint'(env.apb.done_cycle) - 2;
+            reg_read(RegTimeSecHi, hi);
+            reg_read(RegTimeNs, nsv);
+            reg_read(RegTimeFrac, frac);
+            value = jd_servo_model::tu_t'({hi[15:0], lo}) * jd_servo_model::tu_t'(1_000_000_000) *
+                jd_servo_model::NsTu + jd_servo_model::tu_t'(nsv[29:0]) * jd_servo_model::NsTu +
+                jd_servo_model::tu_t'(frac);
+            expected = servo.time_at(at) % wrap;
+            if (expected < 0) expected += wrap;
+            check(value == expected, $sformatf("time %0d s %0d ns after the step of %0d s, model %0d ns modulo 2^48 s",
+                                               {hi[15:0], lo}, nsv[29:0], seconds[i], servo.time_at(at) >>> 32));
+          end
+          $display("[%0d] servo: software step of %0d s in cycle %0d, STATUS 0x%03h, DAC 0x%05h", env.cycle,
+                   seconds[i], effect, status, plant.vcxo.dac);
+        end
+        for (int i = 0; i < 4; i++) begin
+          servo_wait(interval_cycles);
+          servo_check_counters();
+        end
       end
 
       // Lose the reference for five intervals and bring it back
