@@ -44,7 +44,7 @@ class jd_env;
     synth = new(seed + 3);
     adc = new(seed + 4, synth);
     front = new();
-    model = new();
+    model = new(front);
     sb = new();
     this.ser_latency = ser_latency;
     prev_reset = 1;

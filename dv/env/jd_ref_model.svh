@@ -79,6 +79,7 @@ class jd_expected;
   jd_pulse_cfg cfg;
   bit reinit;
   bit hp_reset;
+  bit after_refused;
   int value[];
   bit dont_care[];
   int tolerance[];
@@ -100,6 +101,8 @@ class jd_expected;
   // Window bin of each trace sample
   int unsigned sel[];
 endclass
+
+typedef class jd_front_model;
 
 class jd_ref_model;
   // Largest step error the phase target allows, in step LSB (4 mrad)
@@ -127,15 +130,31 @@ class jd_ref_model;
 
   int unsigned pulses;
 
-  // Window start and increment change of the pulse that the sample path model ran last, handed over by it
+  // Sample path model that makes the NCO loads and keeps the window timing
+  jd_front_model front;
+
+  // Reset, window start and increment change of the pulse that the sample path model ran last, handed over by it
   static bit window_noted;
+  static longint window_cycle_r;
   static longint window_c0;
   static longint window_change;
+
+  // Reset that the launch state belongs to
+  longint launch_cycle_r = -1;
+
+  // Whether the last launch was refused by the capture, and the launches and refusals since construction
+  bit after_refused;
+  int unsigned launch_events;
+  int unsigned win_overlap_events;
+
+  // Increment change made by the last refused launch at the end of the window before it, or -1
+  longint refused_tail_change = -1;
 
   // Bins of the last pulse left unsettled by an increment change
   int unsigned unsettled_bins;
 
-  function new();
+  function new(jd_front_model front);
+    this.front = front;
     armed_fresh = 1;
     pulses = 0;
   endfunction
@@ -158,13 +177,50 @@ class jd_ref_model;
     armed_fresh = 1;
   endfunction
 
-  static function void note_window(longint c0, longint change);
+  static function void note_window(longint cycle_r, longint c0, longint change);
     window_noted = 1;
+    window_cycle_r = cycle_r;
     window_c0 = c0;
     window_change = change;
   endfunction
 
-  // Count the first bins of a pulse whose filter samples precede its increment change
+  // Return to the state that reset leaves, once for each new cycle R
+  function void follow_reset(longint cycle_r);
+    front.follow_reset();
+    if (cycle_r == launch_cycle_r) return;
+    after_refused = 0;
+    launch_cycle_r = cycle_r;
+  endfunction
+
+  // First port cycle of the slot that holds the window start of a launch at port position launch_pos
+  static function longint window_start(jd_pulse_cfg cfg, longint cycle_r, longint launch_pos);
+    longint c0 = (launch_pos + 4 * longint'(cfg.win_offset)) >>> 3;
+    if (((c0 - cycle_r) % 2) != 0) c0--;
+    return c0;
+  endfunction
+
+  // Capture decision: refuse a launch that comes before the last window has opened, or whose window
+  // would start while the last one is still open
+  function bit accepts_launch(jd_pulse_cfg cfg, longint cycle_r, longint launch_pos);
+    follow_reset(cycle_r);
+    return (launch_pos >>> 3) >= front.window_first && window_start(cfg, cycle_r, launch_pos) >= front.window_end;
+  endfunction
+
+  // Follow a launch that the capture refuses. It opens no window and has no load at c_0, but its ring
+  // index and sequence number are used up, so the next pulse finds no record of its own predecessor.
+  function void refuse_launch(jd_pulse_cfg cfg, longint cycle_r, longint launch_pos);
+    longint changed;
+    follow_reset(cycle_r);
+    changed = front.refused_load(cfg, launch_pos);
+    refused_tail_change = (changed >= 0 && changed == front.window_end) ? changed : -1;
+    prev_cfg = cfg;
+    armed_fresh = 0;
+    after_refused = 1;
+    launch_events++;
+    win_overlap_events++;
+  endfunction
+
+  // Count the first bins of a pulse whose filter samples precede the last increment change up to its c_0
   function int unsigned nco_unsettled();
     longint distance;
     if (!window_noted) begin
@@ -172,6 +228,7 @@ class jd_ref_model;
       return 0;
     end
     window_noted = 0;
+    follow_reset(window_cycle_r);
     if (window_change < 0) return 0;
     distance = window_c0 - window_change;
     return distance >= 53 ? 0 : int'((52 - distance) / 2) + 1;
@@ -223,6 +280,7 @@ class jd_ref_model;
     exp.cfg = cfg;
     exp.reinit = armed_fresh || (prev_cfg != null && cfg.geometry_differs(prev_cfg));
     exp.hp_reset = prev_cfg != null && cfg.filter_differs(prev_cfg);
+    exp.after_refused = after_refused;
     exp.value = new[length];
     exp.dont_care = new[length];
     exp.tolerance = new[length];
@@ -245,7 +303,7 @@ class jd_ref_model;
     // Demodulate every bin against its record
     for (int b = 0; b < int'(length); b++) begin
       real zr, zi, mag, step_real;
-      hit[b] = !exp.reinit && !(b < stream_bad.size() && stream_bad[b]);
+      hit[b] = !exp.reinit && !after_refused && !(b < stream_bad.size() && stream_bad[b]);
       bin_stream[b] = !exp.reinit && !hit[b];
       if (!hit[b]) begin
         step[b] = 0;
@@ -379,6 +437,8 @@ class jd_ref_model;
     end
     prev_cfg = cfg;
     armed_fresh = 0;
+    after_refused = 0;
+    launch_events++;
     pulses++;
     return exp;
   endfunction
