@@ -17,8 +17,12 @@ class jd_front_model;
   int unsigned ramp_increment[$];
   longint nco_cycle_r = -1;
 
-  // First cycle after the last modelled window, and the increment change of the last pulse or -1
+  // First and one past the last cycle of the last modelled window, and whether a launch came since reset
+  longint window_first;
   longint window_end;
+  bit launched;
+
+  // Last increment change up to the last pulse's c_0, or -1
   longint nco_change;
 
   // Trim as programmed
@@ -85,7 +89,14 @@ class jd_front_model;
     ramp_phase = '{10 * ResetIncrement};
     ramp_increment = '{ResetIncrement};
     nco_cycle_r = cycle_r;
+    window_first = -1;
     window_end = -1;
+    launched = 0;
+  endfunction
+
+  // Restart once for each new cycle R
+  function void follow_reset();
+    if (cycle_r != nco_cycle_r) nco_reset();
   endfunction
 
   // Load an increment at port cycle c, which carries the phase of lane 0 there into the new ramp
@@ -97,7 +108,6 @@ class jd_front_model;
       void'(ramp_start.pop_back());
       void'(ramp_phase.pop_back());
       void'(ramp_increment.pop_back());
-      if (nco_change == c) nco_change = -1;
     end
 
     j = ramp_of(c - 1);
@@ -111,17 +121,47 @@ class jd_front_model;
     ramp_phase.push_back(nco_phase(c, 0));
     ramp_start.push_back(c);
     ramp_increment.push_back(increment);
-    nco_change = c;
+  endfunction
+
+  // Load a launch's increment where its ring index reaches ring_idx, at c_L - 1 or after a window open then,
+  // and return that cycle. Only the first launch since reset keeps the ring index of the cycle before, so it
+  // makes no such load and gives -1.
+  function longint launch_load(int unsigned increment, longint launch_cycle);
+    longint load = launch_cycle - 1;
+    if (!launched) begin
+      launched = 1;
+      return -1;
+    end
+
+    // A pending window's own load at its c_0 would come after this one, in a pulse already modelled
+    if (load < window_first && increment != ramp_increment[$])
+      $error("reference model: increment change by a launch ahead of a pending window is not modelled");
+    if (window_end > load) load = window_end;
+    nco_load(load, increment);
+    return load;
+  endfunction
+
+  // Make the only load of a launch that the capture refuses, and return its cycle if it changed the increment
+  function longint refused_load(jd_pulse_cfg cfg, longint launch_pos);
+    longint load;
+    follow_reset();
+    load = launch_load(cfg.nco_inc, launch_pos >>> 3);
+    return (load >= 0 && ramp_start[$] == load) ? load : -1;
+  endfunction
+
+  // First cycle of the ramp in force at port cycle c if it follows a load, or -1
+  function longint change_before(longint c);
+    int j = ramp_of(c);
+    return j > 0 ? ramp_start[j] : -1;
   endfunction
 
   // Compute the bins of one pulse from the logged converter codes
-  // The first pulse after arming keeps the ring index of the cycles before it, so its only load is at c_0
-  function void run(jd_pulse_cfg cfg, longint launch_pos, bit first_after_arming, longint log_start,
-                    ref shortint log_x[$], ref shortint log_y[$], output real xr[], output real xi[],
-                    output real yr[], output real yi[], output bit ovr[]);
+  function void run(jd_pulse_cfg cfg, longint launch_pos, longint log_start, ref shortint log_x[$],
+                    ref shortint log_y[$], output real xr[], output real xi[], output real yr[],
+                    output real yi[], output bit ovr[]);
     longint p = launch_pos + 4 * longint'(cfg.win_offset);
     int unsigned length = cfg.win_length;
-    longint first, last, load;
+    longint first, last;
     int ncyc;
     real mxr[], mxi[], myr[], myi[];
     bit cyc_ovr[];
@@ -131,19 +171,17 @@ class jd_front_model;
     real norm;
 
     // Locate the window's first slot and the alignment phase
-    c0 = p >>> 3;
-    if (((c0 - cycle_r) % 2) != 0) c0--;
+    c0 = jd_ref_model::window_start(cfg, cycle_r, launch_pos);
     align = int'(p - 8 * c0);
 
     // Load the increment at c_L - 1, or after a window still open then, and again at c_0
-    if (cycle_r != nco_cycle_r) nco_reset();
-    nco_change = -1;
-    load = (launch_pos >>> 3) - 1;
-    if (window_end > load) load = window_end;
-    if (!first_after_arming) nco_load(load, cfg.nco_inc);
+    follow_reset();
+    void'(launch_load(cfg.nco_inc, launch_pos >>> 3));
     nco_load(c0, cfg.nco_inc);
+    nco_change = change_before(c0);
+    window_first = c0;
     window_end = c0 + 2 * longint'(length);
-    jd_ref_model::note_window(c0, nco_change);
+    jd_ref_model::note_window(cycle_r, c0, nco_change);
 
     // Mix every sample of the span to baseband
     first = c0 - 64;
