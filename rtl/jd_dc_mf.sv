@@ -12,7 +12,9 @@
 module jd_dc_mf
   import jd_pkg::*;
   import jd_dc_pkg::*;
-(
+#(
+    parameter int unsigned Taps = MfTaps
+) (
     input  logic     clk_i,
     input  logic     rst_ni,
     input  logic     valid_i,
@@ -24,17 +26,25 @@ module jd_dc_mf
     output dc_bin_t  dc_o
 );
 
-  localparam int unsigned Centre = MfTaps / 2;
-  localparam int unsigned TreeLevels = $clog2(MfTaps);
+  localparam int unsigned Centre = Taps / 2;
+  localparam int unsigned TreeLevels = $clog2(Taps);
   localparam int unsigned MetaDepth = 2 + TreeLevels + 1;
-  localparam int unsigned TapBits = $clog2(MfTaps);
+  localparam int unsigned TapBits = $clog2(Taps);
   localparam int unsigned QuotientWidth = MfSumWidth - MfBaseShift;
-  localparam int unsigned WordBits = $clog2(CoefWordsPerPhase);
+  localparam int unsigned TapWords = Taps / CoefLanes;
+  localparam int unsigned WordBits = $clog2(TapWords);
   localparam int unsigned LaneBits = $clog2(CoefLanes);
   localparam logic signed [IqWidth-1:0] OutMax = {1'b0, {(IqWidth - 1) {1'b1}}};
   localparam logic signed [IqWidth-1:0] OutMin = -OutMax;
 
   typedef logic signed [CoefWidth-1:0] coef_t;
+
+  // Load at least two words per phase, and no more taps than the memory holds
+  if (Taps % CoefLanes != 0 || Taps < 2 * CoefLanes || Taps > MfTaps) begin : g_taps_check
+    $error(
+        "jd_dc_mf: Taps must be a multiple of %0d from %0d to %0d", CoefLanes, 2 * CoefLanes, MfTaps
+    );
+  end
 
   typedef struct packed {
     logic valid;
@@ -42,12 +52,19 @@ module jd_dc_mf
     logic [MfShiftWidth-1:0] shift;
   } meta_t;
 
-  hb_cplx_t line_x_q[MfTaps];
-  hb_cplx_t line_y_q[MfTaps];
+  // Coefficient memory address, zero-extended when the taps are reduced
+  typedef struct packed {
+    logic set;
+    align_t phase;
+    logic [WordBits-1:0] word;
+  } coef_addr_t;
+
+  hb_cplx_t line_x_q[Taps];
+  hb_cplx_t line_y_q[Taps];
   dc_tag_t line_tag_q[Centre+1];
 
-  coef_t active_q[MfTaps];
-  coef_t shadow_q[MfTaps];
+  coef_t active_q[Taps];
+  coef_t shadow_q[Taps];
   logic [MfShiftWidth-1:0] active_shift_q;
   logic [MfShiftWidth-1:0] shadow_shift_q;
   logic swap;
@@ -68,7 +85,7 @@ module jd_dc_mf
 
   logic [CoefLanes-2:0][CoefWidth-1:0] stage_q;
   logic store_q;
-  logic [CoefAddrWidth-1:0] store_addr_q;
+  coef_addr_t store_addr_q;
   logic [CoefWordWidth-1:0] store_data_q;
   logic load_busy_q;
   logic load_set_q;
@@ -81,6 +98,7 @@ module jd_dc_mf
   logic [WordBits-1:0] fill_word_q;
   logic [CoefWordWidth-1:0] fill_data_q;
   logic [CoefWordWidth-1:0] ram_rdata;
+  coef_addr_t load_addr;
   logic [CoefAddrWidth-1:0] ram_addr;
 
   // Shift a new bin-rate sample into the delay line
@@ -88,7 +106,7 @@ module jd_dc_mf
     if (valid_i) begin
       line_x_q[0] <= x_i;
       line_y_q[0] <= y_i;
-      for (int tap = 1; tap < MfTaps; tap++) begin
+      for (int tap = 1; tap < Taps; tap++) begin
         line_x_q[tap] <= line_x_q[tap-1];
         line_y_q[tap] <= line_y_q[tap-1];
       end
@@ -115,7 +133,7 @@ module jd_dc_mf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_shift_q <= '0;
-      for (int tap = 0; tap < MfTaps; tap++) begin
+      for (int tap = 0; tap < Taps; tap++) begin
         active_q[tap] <= '0;
       end
     end else if (swap) begin
@@ -143,10 +161,10 @@ module jd_dc_mf
   end
 
   for (genvar part = 0; part < 2; part++) begin : g_part
-    logic signed [MfTaps-1:0][MfProductWidth-1:0] products;
+    logic signed [Taps-1:0][MfProductWidth-1:0] products;
 
     // Multiply every tap, X and Y take turns
-    for (genvar tap = 0; tap < MfTaps; tap++) begin : g_tap
+    for (genvar tap = 0; tap < Taps; tap++) begin : g_tap
       hb_t operand;
 
       if (part == 0) begin : g_i
@@ -167,7 +185,7 @@ module jd_dc_mf
     end
 
     jd_dc_tree #(
-        .Inputs  (MfTaps),
+        .Inputs  (Taps),
         .InWidth (MfProductWidth),
         .OutWidth(MfSumWidth)
     ) u_tree (
@@ -261,7 +279,11 @@ module jd_dc_mf
       if (coef_wr_i.valid) begin
         if (coef_wr_i.tap[LaneBits-1:0] == LaneBits'(CoefLanes - 1)) begin
           store_q <= 1'b1;
-          store_addr_q <= {coef_wr_i.set, coef_wr_i.phase, coef_wr_i.tap[TapBits-1:LaneBits]};
+          store_addr_q <= '{
+              set: coef_wr_i.set,
+              phase: coef_wr_i.phase,
+              word: coef_wr_i.tap[TapBits-1:LaneBits]
+          };
           store_data_q <= {coef_wr_i.data, stage_q};
         end else begin
           stage_q[coef_wr_i.tap[LaneBits-1:0]] <= coef_wr_i.data;
@@ -289,14 +311,15 @@ module jd_dc_mf
         shadow_shift_q <= ring_i[tag_i.side.ring_idx].cfg.mf_shift;
       end else if (load_read) begin
         load_word_q <= load_word_q + 1'b1;
-        if (load_word_q == WordBits'(CoefWordsPerPhase - 1)) begin
+        if (load_word_q == WordBits'(TapWords - 1)) begin
           load_busy_q <= 1'b0;
         end
       end
     end
   end
 
-  assign ram_addr = store_q ? store_addr_q : {load_set_q, load_phase_q, load_word_q};
+  assign load_addr = '{set: load_set_q, phase: load_phase_q, word: load_word_q};
+  assign ram_addr  = CoefAddrWidth'(store_q ? store_addr_q : load_addr);
 
   jd_ram_sp #(
       .Words(256),
@@ -333,7 +356,7 @@ module jd_dc_mf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int tap = 0; tap < MfTaps; tap++) begin
+      for (int tap = 0; tap < Taps; tap++) begin
         shadow_q[tap] <= '0;
       end
     end else if (fill_q) begin

@@ -45,7 +45,6 @@ package jd_dc_pkg;
 
   // Coefficient memory, four taps per word
   localparam int unsigned CoefLanes = 4;
-  localparam int unsigned CoefWordsPerPhase = jd_pkg::MfTaps / CoefLanes;
   localparam int unsigned CoefAddrWidth = 8;
   localparam int unsigned CoefWordWidth = CoefLanes * jd_pkg::CoefWidth;
 
