@@ -9,7 +9,9 @@
 
 // The reset also disables the assertions
 // verilator lint_off SYNCASYNCNET
-module jd_demod_cordic (
+module jd_demod_cordic #(
+    parameter int unsigned Stages = jd_demod_pkg::CordicStages
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  jd_demod_pkg::vector_t vector_i,
@@ -18,10 +20,10 @@ module jd_demod_cordic (
 
   import jd_demod_pkg::*;
 
-  vector_t cordic_q[CordicStages];
+  vector_t cordic_q[Stages];
 
   // Two micro-rotations per stage, one per cycle of the bin slot
-  for (genvar s = 0; s < CordicStages; s++) begin : g_stage
+  for (genvar s = 0; s < Stages; s++) begin : g_stage
     localparam int unsigned First = 2 * s;
     localparam int unsigned Second = 2 * s + 1;
 
@@ -75,7 +77,7 @@ module jd_demod_cordic (
     `JD_DEMOD_CORDIC_ASSERT(a_slot_free, !(take && busy))
   end
 
-  assign vector_o = cordic_q[CordicStages-1];
+  assign vector_o = cordic_q[Stages-1];
 
 endmodule
 // verilator lint_on SYNCASYNCNET

@@ -9,7 +9,9 @@
 
 // The reset also disables the assertions
 // verilator lint_off SYNCASYNCNET
-module jd_phase_demod (
+module jd_phase_demod #(
+    parameter int unsigned Stages = jd_demod_pkg::CordicStages
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  jd_pkg::dc_bin_t       dc_i,
@@ -23,6 +25,18 @@ module jd_phase_demod (
   import jd_pkg::*;
 
   import jd_demod_pkg::*;
+
+  // Size the side store for one bin every other cycle. A bin is read back 13 cycles after it is
+  // parked, plus two for each CORDIC stage.
+  localparam int unsigned ParkedCycles = 13 + 2 * Stages;
+  localparam int unsigned StoreDepth = 2 ** $clog2((ParkedCycles + 1) / 2);
+  localparam int unsigned StoreBits = $clog2(StoreDepth);
+
+  if (StoreDepth > HeldDepth) begin : g_depth_check
+    $error(
+        "jd_phase_demod: %0d CORDIC stages need a side store of %0d entries", Stages, StoreDepth
+    );
+  end
 
   // Input beat and record request
   dc_bin_t in_q;
@@ -63,7 +77,7 @@ module jd_phase_demod (
   assign meet_bin = delay_q[RecReadLatency-1];
 
   // Park the fields that skip the arithmetic
-  held_t held_mem[HeldDepth];
+  held_t held_mem[StoreDepth];
   held_t held_d;
   held_idx_t entry_q;
   rec_status_e meet_status;
@@ -81,7 +95,7 @@ module jd_phase_demod (
 
   always_ff @(posedge clk_i) begin
     if (meet_bin.hdr.valid) begin
-      held_mem[entry_q] <= held_d;
+      held_mem[entry_q[StoreBits-1:0]] <= held_d;
     end
   end
 
@@ -313,7 +327,9 @@ module jd_phase_demod (
   // Vectoring CORDIC
   vector_t cordic_out;
 
-  jd_demod_cordic u_cordic (
+  jd_demod_cordic #(
+      .Stages(Stages)
+  ) u_cordic (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .vector_i(load_q),
@@ -500,7 +516,7 @@ module jd_phase_demod (
 
   always_ff @(posedge clk_i) begin
     if (compare_q.ctl.valid) begin
-      held_q <= held_mem[compare_q.ctl.entry];
+      held_q <= held_mem[compare_q.ctl.entry[StoreBits-1:0]];
     end
   end
 
@@ -603,7 +619,7 @@ module jd_phase_demod (
   `JD_DEMOD_ASSERT(a_rsp_requested, rec_rsp_i.valid |-> $past(rec_req_o.valid, RecReadLatency))
 
   // Parked fields stay within the store
-  `JD_DEMOD_ASSERT(a_held_depth, in_flight_q <= (HeldIdxWidth + 1)'(HeldDepth))
+  `JD_DEMOD_ASSERT(a_held_depth, in_flight_q <= (HeldIdxWidth + 1)'(StoreDepth))
 
   // Output stream
   `JD_DEMOD_ASSERT(a_out_spaced, dm_o.hdr.valid |=> !dm_o.hdr.valid)
