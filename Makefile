@@ -49,12 +49,18 @@ BUILDS :=
 RUNS :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-# Lint every shipped build with Verilator and slang
+# Lint every shipped build with Verilator and slang. The reduced layouts of syn/config.mk are
+# linted alone, where some package widths go unused.
 lint:
 	@echo "== lint: verilator -Wall"
 	$(VERILATOR) --lint-only -Wall syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_top
 	@echo "== lint: slang"
 	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_top
+	@echo "== lint: reduced layouts of the matched filter and the phase demodulator"
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_dc_mf -GTaps=8
+	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_dc_mf -G Taps=8
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_phase_demod -GStages=1
+	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_phase_demod -G Stages=1
 	@echo "== lint: clean"
 
 # Elaborate the whole design in Yosys

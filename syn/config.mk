@@ -1,7 +1,18 @@
 # Jackdaw-DAS on ASAP7
 export PLATFORM = asap7
-export DESIGN_NAME ?= jd_top
-export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# Name each run by its nickname, which is the module unless it is a reduced layout below
+export DESIGN_NICKNAME ?= jd_top
+
+# Reduced layouts of the units past 40,000 cells
+ifeq ($(DESIGN_NICKNAME),jd_dc_mf_8taps)
+export DESIGN_NAME = jd_dc_mf
+export VERILOG_TOP_PARAMS = Taps 8
+else ifeq ($(DESIGN_NICKNAME),jd_phase_demod_1stage)
+export DESIGN_NAME = jd_phase_demod
+export VERILOG_TOP_PARAMS = Stages 1
+endif
+export DESIGN_NAME ?= $(DESIGN_NICKNAME)
 
 # Sources and constraints
 export JD_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)

@@ -3,14 +3,16 @@
 set -euo pipefail
 stage=${1:?usage: flow.sh synth|pnr [output folder]}
 out=$(realpath -m "${2:-build/syn}")
-units="jd_adc_capture jd_downconverter jd_phase_demod jd_state_streamer jd_gauge_filter
-  jd_trace_packer jd_time_base jd_pps_servo jd_pulse_scheduler jd_control"
+units="jd_adc_capture jd_dc_mixer jd_dc_hb1 jd_dc_hb2 jd_dc_mf_8taps jd_phase_demod_1stage
+  jd_state_streamer jd_gauge_filter jd_trace_packer jd_time_base jd_pps_servo jd_pulse_scheduler
+  jd_control"
 cores=${NUM_CORES:-4}
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
 export TMPDIR=/tmp
 
-# Synthesize the whole design, but lay out unit by unit
+# Synthesize the whole design, but lay out unit by unit. The downconverter is laid out as its
+# sub-units, and the reduced layouts are named in config.mk.
 case $stage in
   synth) targets="synth"; designs=${JD_DESIGN:-jd_top} ;;
   pnr) targets="synth floorplan place cts route finish"; designs=${JD_DESIGN:-$units} ;;
@@ -86,7 +88,7 @@ set feedthrough [llength [find_timing_paths -from [all_inputs] -to [all_outputs]
 lappend summary "input to output paths $feedthrough"
 
 set channel [open $report w]
-puts $channel "Design $::env(DESIGN_NAME), stage $::env(JD_STAGE)"
+puts $channel "Design $::env(DESIGN_NICKNAME) ($::env(DESIGN_NAME)), stage $::env(JD_STAGE)"
 foreach line $summary { puts $channel $line }
 close $channel
 foreach corner {WC BC} {
@@ -104,7 +106,7 @@ flow() {
   local design=$1 target=$2
   shift 2
   make --no-print-directory -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" JD_ROOT="$root" DESIGN_NAME="$design" \
+    DESIGN_CONFIG="$root/syn/config.mk" JD_ROOT="$root" DESIGN_NICKNAME="$design" \
     WORK_HOME="$out/$design" NUM_CORES="$cores" "$@" "$target"
 }
 

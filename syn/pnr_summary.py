@@ -5,8 +5,9 @@ import re
 import sys
 from pathlib import Path
 
-UNITS = ("jd_adc_capture jd_downconverter jd_phase_demod jd_state_streamer jd_gauge_filter "
-         "jd_trace_packer jd_time_base jd_pps_servo jd_pulse_scheduler jd_control").split()
+UNITS = ("jd_adc_capture jd_dc_mixer jd_dc_hb1 jd_dc_hb2 jd_dc_mf_8taps jd_phase_demod_1stage "
+         "jd_state_streamer jd_gauge_filter jd_trace_packer jd_time_base jd_pps_servo jd_pulse_scheduler "
+         "jd_control").split()
 SLACK = re.compile(r"^(WC|BC) (setup|hold)\s+worst\s+(-?[0-9.]+) ps\s+total negative\s+(-?[0-9.]+) ps"
                    r"\s+failing endpoints (\d+)$")
 
