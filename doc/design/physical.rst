@@ -1,7 +1,7 @@
 Synthesis and layout
 ====================
 
-The block is synthesized and laid out with the stock OpenROAD flow on the ASAP7 PDK at 533.33 MHz, a clock period of 1.875 ns. One flow configuration (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve the full design and every unit. Synthesis maps to the slow-corner cells, and every timing figure is taken at both the slow corner (WC) and the fast corner (BC). The full design is well over 40,000 cells, so it is synthesized and timed whole, and laid out unit by unit.
+The block is synthesized and laid out with the stock OpenROAD flow on the ASAP7 PDK at 533.33 MHz, a clock period of 1.875 ns. One flow configuration (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve the full design and every unit. Synthesis maps to the slow-corner cells, and every timing figure is taken at both the slow corner (WC) and the fast corner (BC). The full design is well over 40,000 cells, so it is synthesized and timed whole, and laid out unit by unit. The downconverter and the phase demodulator are each past 40,000 cells too, and they are laid out in reduced form (see Reduced layouts).
 
 Running the flow
 ----------------
@@ -14,13 +14,13 @@ Command                                     Result
 ``make synth``                              Synthesis of ``jd_top`` and its timing at WC and BC
 ``make synth JD_DESIGN=jd_phase_demod``     The same for one unit, named by its module
 ``make pnr``                                Every unit in turn, from synthesis to the finished layout
-``make pnr JD_DESIGN=jd_phase_demod``       The layout of one unit
+``make pnr JD_DESIGN=jd_dc_hb1``            The layout of one unit or of one reduced layout
 ``make pnr-summary``                        One line per laid-out unit: routed, DRC count, slacks, cells
 ``make gate-reset``                         The synthesized ``jd_top`` in Icarus, from an unknown state
 ``make gate-smoke``                         The synthesized ``jd_top`` in ``tb_top``, test ``top_smoke``
 ==========================================  ===============================================================
 
-``JD_DESIGN`` can hold a list of module names, which are run one after the other. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing.
+``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing.
 
 ``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself.
 
@@ -55,6 +55,45 @@ Constraints
 
 When a unit is laid out alone, the flow adds hold buffers on its inputs, because the 93.75 ps minimum input delay is less than the clock insertion delay (about 225 ps at BC in the phase demodulator). In the full design the driving register sits on the same clock tree, so most of these buffers would not be needed there.
 
+Reduced layouts
+---------------
+
+Two units are past 40,000 cells after synthesis: the downconverter (190,303 cells in the whole-design run) and the phase demodulator (41,920). A finished layout adds about 10 % to the synthesized count for buffers and tap cells. Both are therefore laid out in parts of under about 35,000 synthesized cells, with the same configuration and constraint file as every other unit. Each part has a name of its own, which you give to ``JD_DESIGN``. For a reduced layout, ``syn/config.mk`` maps the name to its module and to the module parameters that synthesis applies (``VERILOG_TOP_PARAMS``). The parameter defaults give the full-size RTL, so the design itself is unchanged.
+
+=========================  ==============  ==========  ===================================================
+Layout (``JD_DESIGN``)     Module          Parameters  Part of the unit
+=========================  ==============  ==========  ===================================================
+``jd_dc_mixer``            jd_dc_mixer                 Downconverter mixer, full size
+``jd_dc_hb1``              jd_dc_hb1                   First half-band filter, full size
+``jd_dc_hb2``              jd_dc_hb2                   Second half-band filter, full size
+``jd_dc_mf_8taps``         jd_dc_mf        Taps = 8    Matched filter with 8 of its 32 taps
+``jd_phase_demod_1stage``  jd_phase_demod  Stages = 1  Phase demodulator with 1 of its 8 CORDIC stages
+=========================  ==============  ==========  ===================================================
+
+``make pnr`` without ``JD_DESIGN`` runs these five in place of the two units, and ``make pnr-summary`` reports them under the same names. ``make lint`` also lints the two reduced configurations, each as the top module. Neither reduced configuration is part of a simulation.
+
+Downconverter
+~~~~~~~~~~~~~
+
+The downconverter is laid out as its four sub-modules. They form a straight pipeline and each of them registers its outputs, so the port budgets of the constraints hold at every boundary between them, as they do between units. Without the matched filter, the other three sub-modules still have about 55,600 cells in the whole-design synthesis, so no reduced configuration of the downconverter in one piece would stay under 40,000 cells. The mixer and the two half-band filters are laid out at full size.
+
+In the whole-design synthesis the matched filter has 134,743 cells, of which 106,368 are its 64 multipliers (two parts, I and Q, of 32 taps). It is laid out with ``Taps = 8``. Every tap that remains has the full-size multiplier, operand select, delay-line and coefficient registers. The rounding, the output stage and the coefficient memory are unchanged, and the memory is the same ``fakeram_256x64`` macro with the set and phase in the same address bits. The adder tree keeps its 34-bit products, its four-input first stage and its 38-bit sum. The path from a multiplier's product register through the first stage of the tree, which is the worst setup path of the matched filter, is therefore present with the same logic.
+
+The reduced filter differs from the full one as follows:
+
+* The adder tree has three register stages instead of five. Its second stage adds two nodes instead of four, and fewer stages pass the root through, so the filter's latency is two cycles shorter. The four-input add at 38 bits of the full tree's second stage is not in the layout.
+* The select, bank swap and delay-line enable nets, which reach every tap, drive a quarter of their full-size load. Their buffer trees are shallower than in the full filter.
+* A coefficient write to tap 8 or above lands in the word of a lower tap. The reduced filter is for layout only.
+
+Phase demodulator
+~~~~~~~~~~~~~~~~~
+
+The phase demodulator has one sub-module, its CORDIC (8,787 of the 41,920 cells), and the rest is one pipeline. Splitting that pipeline into modules would put port budgets on paths that run from register to register inside the unit, for example from the CORDIC output to the gain multiplier, which is the unit's worst setup path. It is therefore laid out whole, with ``Stages = 1``.
+
+The eight CORDIC stages are copies of one stage that differ only in their shift amounts and angle constants, so the stage that remains has the same logic as each of them, apart from its constants. The side store parks the fields of each bin from the record meet to the fade decision, which takes 13 cycles plus two for each CORDIC stage, at up to one bin every other cycle. Its depth follows from the parameter: 16 entries at full size and 8 with one stage. The reduced layout keeps the store's word width, write decode and read multiplexer with half the entries. The multipliers, the normalization, the gain scaling, the threshold compare and the output stage are unchanged.
+
+With one stage the angle comes from two micro-rotations while the gain correction assumes sixteen, so the reduced demodulator's phase, magnitude and latency differ from the specification. It is for layout only.
+
 Results
 -------
 
@@ -81,10 +120,29 @@ Cell counts include the macros, and areas include the macro area. No unit has a 
 
 The negative BC hold slacks of the gauge filter and the state streamer come from registers that drive the data pins of a fakeram macro directly (the gauge delay line and the streamer's write buffer in the five worst paths). The macro's Liberty hold time of 50 ps is longer than the clock-to-output delay of a fast-corner flip-flop with an ideal clock. The hold repair after clock tree synthesis is meant to fix such paths, but it was not run on these two units.
 
+Synthesis of the reduced layouts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each part of the downconverter and the phase demodulator in the layout list was synthesized alone on the final RTL with ``make synth JD_DESIGN=<layout>``, and timed as the units above. The full-size matched filter and phase demodulator were run the same way for comparison. The last column names the start and end of the worst WC setup path.
+
+============================  =======  ==========  ================  ========  =======  ========  =======  =============  ==========================================
+Layout                        Cells    Area (µm²)  Macros            WC setup  WC hold  BC setup  BC hold  WC reg to reg  Worst WC setup path
+============================  =======  ==========  ================  ========  =======  ========  =======  =============  ==========================================
+jd_dc_mixer                   22,241   2,824                         582.5     67.2     969.7     30.8     1,068.1        ``adc_i`` input to the sine table index
+jd_dc_hb1                     13,146   2,067                         371.2     67.2     912.2     30.8     371.2          Pre-add register to the signed-digit sum
+jd_dc_hb2                     21,403   3,509                         188.9     67.2     780.9     30.8     447.8          ``x_i`` input to the pre-add register
+jd_dc_mf_8taps                34,936   5,526       1 fakeram_256x64  949.8     58.5     1,166.5   2.4      949.8          Multiplier product to the first tree stage
+jd_dc_mf (full size)          135,254  19,524      1 fakeram_256x64  713.3     58.5     1,170.0   2.4      713.3          Multiplier product to the first tree stage
+jd_phase_demod_1stage         28,042   3,914                         579.2     67.2     1,232.8   30.8     579.2          CORDIC output to the gain multiplier
+jd_phase_demod (full size)    41,372   5,676                         626.7     67.2     1,228.1   30.8     626.7          CORDIC output to the gain multiplier
+============================  =======  ==========  ================  ========  =======  ========  =======  =============  ==========================================
+
+Every part meets both corners before placement, and each reduced layout has the same worst path as its full-size unit. In the matched filter that path has 236 ps more slack at 8 taps than at 32. The logic of the four-input add is the same in both. The difference most likely comes from synthesis, which maps the add to a shorter chain of cells (18 against 22) in the smaller module, so the reduced layout is optimistic on this path. The worst path of the second half-band filter starts at its ``x_i`` input, where the 562.5 ps input budget leaves the pre-add +188.9 ps. Inside the downconverter the same pre-add is fed from a register of the first half-band filter. The written constraints of each run (``1_synth.sdc``) give every input except ``clk_i`` and ``rst_ni`` and every output both a minimum and a maximum delay. This was read from the files once, and no make target checks it.
+
 Layout of the phase demodulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The phase demodulator was run with ``make pnr JD_DESIGN=jd_phase_demod`` on four threads. It reached detailed routing, which was stopped before it completed, so the layout has no routed result, no router DRC count and no timing after routing.
+The full phase demodulator was run with ``make pnr JD_DESIGN=jd_phase_demod`` on four threads, before it was given its reduced layout. It reached detailed routing, which was stopped before it completed, so the layout has no routed result, no router DRC count and no timing after routing.
 
 ==================  ====================================================================  ========  ===========
 Stage               Result                                                                Time      Peak memory
