@@ -85,7 +85,7 @@ def main():
             rows.append([unit, "FAIL", str(error)])
             failed += 1
     for row in rows:
-        print("  ".join(f"{cell:>10}" if index else f"{cell:<20}" for index, cell in enumerate(row)))
+        print("  ".join(f"{cell:>10}" if index else f"{cell:<22}" for index, cell in enumerate(row)))
     missed = sum(1 for row in rows[1:] if row[-1] == "MISS")
     print(f"pnr summary: {len(units) - failed - missed} met, {missed} missed, {failed} without a result")
     return 1 if failed or missed else 0
