@@ -43,6 +43,7 @@ CORNERS                    WC, BC                                     Both corne
 CORE_UTILIZATION           40 %                                       Room for hold buffers and routing
 PLACE_DENSITY              0.60
 MACRO_PLACE_HALO           2 µm x 2 µm
+HOLD_SLACK_MARGIN          20 ps                                      Routed wires come out faster than the estimate
 =========================  =========================================  ===================================================
 
 The corners are those of the PDK's libraries: WC is the SS library at 0.63 V and 100 °C, and BC is the FF library at 0.77 V and 25 °C. Note that the fakeram macros have one Liberty file, which is used at both corners.
@@ -242,27 +243,28 @@ Only the state streamer and the gauge filter have failing endpoints, all at BC h
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
 
-Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four threads, and the figures come from ``make pnr-summary``. Slacks are in picoseconds, with propagated clocks and extracted parasitics.
+Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four or six threads, and the figures come from ``make pnr-summary``. Slacks are in picoseconds, with propagated clocks and extracted parasitics.
 
-================  ======  ===  ========  =======  ========  =======  ======  ======
-Unit              Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros
-================  ======  ===  ========  =======  ========  =======  ======  ======
-jd_trace_packer   yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1
-jd_adc_capture    yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0
-================  ======  ===  ========  =======  ========  =======  ======  ======
+===================  ======  ===  ========  =======  ========  =======  ======  ======  ========
+Unit                 Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result
+===================  ======  ===  ========  =======  ========  =======  ======  ======  ========
+jd_trace_packer      yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met
+jd_adc_capture       yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met
+jd_time_base         yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met
+jd_gauge_filter (1)  yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed
+===================  ======  ===  ========  =======  ========  =======  ======  ======  ========
 
-Both units met every check at the first attempt, so no second attempt was made.
+The trace packer, the capture unit and the time base met every check at the first attempt. They were laid out before the hold margin was set, except the time base.
+
+The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow now repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``), and the second attempt uses it.
+
+The time base layout is of the final RTL and took 41 min on six threads.
 
 The trace packer layout took 2 h 18 min in all, of which 23 min was global routing and 87 min detailed routing, at a peak of 6.3 GB. The router started with 2,461 violations and cleared them in four passes. The flow inserted 1,518 hold buffers after the clock tree and then found no hold violation with global-route parasitics. The corner report of the clock tree stage, which estimates parasitics from placement, still showed hold failing by up to 10.6 ps at WC on five flip-flops fed from the ``gf_i`` input port. These paths pass in the routed layout. A unit laid out alone has a clock insertion delay (261 ps at WC here) far above its 93.75 ps minimum input delay, so its input paths need such buffers, and the full design would need fewer. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
 
 The packer layout was of the RTL before this release's area changes. The packer's own RTL is the same in the final tree, and the RAM wrapper only gained a branch for shapes that have no macro, which the packer does not use.
 
 The ADC capture layout is of the final RTL. It took 28 min in all, of which 17 min was detailed routing, at a peak of 4.3 GB. The flow inserted 237 hold buffers after the clock tree. The router cleared its 1,625 first-pass violations in six passes. The core is 3,376 µm² at 42 % utilization.
-
-Layout of the time base
-~~~~~~~~~~~~~~~~~~~~~~~
-
-``make pnr JD_DESIGN=jd_time_base`` finished on two threads in about three hours, of which 1 h 41 min was detailed routing, with every net routed and no DRC violation left by the router. With propagated clocks and extracted parasitics the slow corner has setup +235.0 ps and hold +39.4 ps, and the fast corner setup +916.5 ps and hold +27.6 ps. The layout was of the time base before this release's changes to its step requests and seconds register.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
