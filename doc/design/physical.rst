@@ -251,15 +251,16 @@ Unit                 Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   
 jd_trace_packer      yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met
 jd_adc_capture       yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met
 jd_time_base         yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met
+jd_pulse_scheduler   yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met
 jd_gauge_filter (1)  yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed
 jd_gauge_filter (2)  yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met
 ===================  ======  ===  ========  =======  ========  =======  ======  ======  ========
 
-The trace packer, the capture unit and the time base met every check at the first attempt. They were laid out before the hold margin was set, except the time base.
+The trace packer, the capture unit, the time base and the scheduler met every check at the first attempt. The packer and the capture unit were laid out before the hold margin was set.
 
 The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow now repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
 
-The time base layout is of the final RTL and took 41 min on six threads.
+The time base and scheduler layouts are of the final RTL and took 41 min and 30 min on six threads.
 
 The trace packer layout took 2 h 18 min in all, of which 23 min was global routing and 87 min detailed routing, at a peak of 6.3 GB. The router started with 2,461 violations and cleared them in four passes. The flow inserted 1,518 hold buffers after the clock tree and then found no hold violation with global-route parasitics. The corner report of the clock tree stage, which estimates parasitics from placement, still showed hold failing by up to 10.6 ps at WC on five flip-flops fed from the ``gf_i`` input port. These paths pass in the routed layout. A unit laid out alone has a clock insertion delay (261 ps at WC here) far above its 93.75 ps minimum input delay, so its input paths need such buffers, and the full design would need fewer. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
 
