@@ -14,9 +14,21 @@ mode=${1:?usage: mutants.sh list | run OUT ID | summary OUT}
 table=dv/mutants.tsv
 [ -f "$table" ] || { echo "mutants: no table $table" >&2; exit 1; }
 
+# Read one row of the table into its fields
+read_row() {
+  IFS=$'\t' read -r id file line kind old new test waiver
+}
+
+# Print the rows below the header
+rows() {
+  tail -n +2 "$table" | grep -v '^$'
+}
+
 # List the rows to run as ID:TEST
 if [ "$mode" = list ]; then
-  tail -n +2 "$table" | awk -F'\t' '$1 != "" && $7 != "pending" { print $1 ":" $7 }'
+  while read_row; do
+    [ "$test" != pending ] && echo "$id:$test"
+  done < <(rows)
   exit 0
 fi
 
@@ -67,22 +79,22 @@ mutant_result() {
 
 # Run one mutant, record its result and print it
 if [ "$mode" = run ]; then
-  id=${3:?mutants.sh: no mutant id}
+  wanted=${3:?mutants.sh: no mutant id}
   found=0
-  while IFS=$'\t' read -r row file line kind old new test waiver; do
-    if [ "$row" = "$id" ]; then
+  while read_row; do
+    if [ "$id" = "$wanted" ]; then
       found=1
       break
     fi
-  done < "$table"
+  done < <(rows)
   started=$SECONDS
-  rm -f "$out/$id.result"
+  rm -f "$out/$wanted.result"
   if [ $found = 0 ]; then
-    echo "$id ERROR not in $table" > "$out/$id.result"
+    echo "$wanted ERROR not in $table" > "$out/$wanted.result"
   else
-    mutant_result "$id" "$file" "$line" "$old" "$new" "$test" > "$out/$id.result"
+    mutant_result "$id" "$file" "$line" "$old" "$new" "$test" > "$out/$wanted.result"
   fi
-  echo "$(cat "$out/$id.result") ($((SECONDS - started)) s)"
+  echo "$(cat "$out/$wanted.result") ($((SECONDS - started)) s)"
   exit 0
 fi
 
@@ -92,8 +104,7 @@ command -v ccache > /dev/null || echo "== mutants: ccache not installed, so ever
 # Report every row, including the pending ones, and fail on a survivor or an error
 echo "== mutants: summary of the deliberate test bugs in $table"
 killed=0 survived=0 errors=0 pending=0 waived=0
-while IFS=$'\t' read -r id file line kind old new test waiver; do
-  [ "$id" = id ] && continue
+while read_row; do
   if [ "$test" = "pending" ]; then
     result="$id PENDING unit tests not passing yet"
   else
@@ -111,6 +122,6 @@ while IFS=$'\t' read -r id file line kind old new test waiver; do
     *PENDING*) pending=$((pending + 1)) ;;
     *) errors=$((errors + 1)) ;;
   esac
-done < "$table"
+done < <(rows)
 echo "mutants: $killed killed, $survived survived, $waived waived, $errors errors, $pending pending"
 [ $survived -eq 0 ] && [ $errors -eq 0 ] && [ $waived -le 2 ]
