@@ -91,7 +91,7 @@ The NCO is a 32-bit phase accumulator that free-runs from reset. The phase advan
 
 The first load gives the pulse its increment from its launch on, so that the samples ahead of its bin 0, which the filters also use, are mixed with the pulse's own frequency. The second repeats it. It matters only when a pulse has the same ring index as the one before, which happens only for the first launch after reset. Every later launch, including the first one after an ARM, has a ring index other than that of the launch before it.
 
-A refused launch makes the first load as any launch does, because its ring index is on ``ring_idx`` outside windows from c_L - 1 on. Its increment is therefore loaded at c_L - 1, or at the first cycle after a window that is open then. It makes no load at c_0, since it has no bin 0. The increment it loads stays in force until the next launch loads its own, and a change that it makes counts as a change for the unsettled bins of later pulses (see Changing the NCO increment). A window that ends within 54 cycles of such a load has its last bins mixed partly with the refused launch's increment, as for any load after a window.
+A refused launch makes the first load as any launch does, because its ring index is on ``ring_idx`` outside windows from c_L - 1 on. Its increment is therefore loaded at c_L - 1, or at the first cycle after a window that is open then. It makes no load at c_0, since it has no bin 0. The increment it loads stays in force until the next launch loads its own, and a change that it makes counts as a change for the unsettled bins of later pulses (see Changing the NCO increment). Like any load that comes within 52 cycles of the first cycle after a window, it reaches that window's last bins (see Loads after a window).
 
 With a constant increment the phase of lane i at port cycle c is
 
@@ -231,6 +231,19 @@ A pulse gets its increment at c_L - 1 or later, and at the latest at c_0 (see NC
 The downconverter outputs zero in both parts of both channels of every unsettled bin. With d = c_0 - c_N, bins 0 to floor((52 - d) / 2) are unsettled when d ≤ 52, and none is when d ≥ 53. So a launch outside a window, whose load comes at c_L - 1, leaves no bin unsettled when its window starts 53 cycles or more after c_L - 1 (a window offset of about 106 samples or more). At most bins 0 to 26 are unsettled, when the change comes at c_0 itself. That happens for a pulse whose window follows the previous window without a gap and for a pulse with the same ring index as the pulse before it (the first launch after reset). A load that returns to an earlier increment is a change too. After reset the increment is 0x3000_0000 and no change has happened.
 
 A pulse with unsettled bins either has a changed increment, so it is reinitialized, or follows a refused launch, so none of its bins is HIT. Its own output is invalid in both cases. Its zero samples are stored in the records, so in the next pulse these bins have z = 0 and the demodulator reports them faded. Their output is the invalid code, their phase holds, they count in the trailer's faded field and in CNT_FADE, and every bin paired with one of them is invalid too. From the pulse after that on they are normal. Every other bin keeps its samples.
+
+Loads after a window
+~~~~~~~~~~~~~~~~~~~~
+
+The filters of a window's last bins use samples of up to 54 cycles after their slot start, so a load that changes the increment after the window can reach them. Such a load comes from the next launch, accepted or refused, at c_L - 1 or at the first cycle after the window, or from the next pulse's c_0 when its window follows without a gap. No load falls inside a window except at its own c_0, because ``ring_idx`` is held over the window.
+
+For a change in port cycle c_N > c_0, bin b of the window uses a sample mixed with the new increment exactly when c_0 + 2b + 54 ≥ c_N, that is, for every bin
+
+::
+
+   b ≥ ceil((c_N - c_0 - 54) / 2)
+
+up to the last bin. Lane 0 of c_N is still on the old ramp and lane 1 of c_N is the first sample on the new one, so the newest sample of bin (c_N - c_0 - 54) / 2, when that is an integer, already carries the change. These bins are neither zeroed nor flagged. Each of their samples is mixed with the phase of its own lane and cycle, as given under NCO and mixer, so a bin can combine samples of both increments. With W the window length and g = c_N - (c_0 + 2W) the number of cycles from the first cycle after the window to the change, the last floor((54 - g) / 2) bins are reached when g ≤ 52 (27 bins at g = 0) and none when g ≥ 53. The records of these bins hold the same samples as their output.
 
 Reset
 -----
