@@ -42,6 +42,7 @@ module jd_adc_capture (
   logic [SerBinWidth-1:0] phase_low_q;
   ring_idx_t pending_ring_q;
   len_t pending_length_q;
+  ring_idx_t latest_ring_q;
 
   logic first_q;
   logic open_q;
@@ -52,6 +53,7 @@ module jd_adc_capture (
   align_t align_q;
   logic start;
   logic overlap;
+  logic live_launch;
   logic take_launch;
   logic refuse_launch;
   logic overlap_q;
@@ -133,10 +135,9 @@ module jd_adc_capture (
   assign delay = DelayWidth'({ring_i[launch_q.ring_idx].cfg.win_offset, 2'b00})
       + DelayWidth'({1'b1, launch_q.ser_bin});
 
-  assign take_launch = launch_q.valid && ring_i[launch_q.ring_idx].cfg.win_length != '0
-      && (!pending_q || start);
-  assign refuse_launch = launch_q.valid && ring_i[launch_q.ring_idx].cfg.win_length != '0
-      && pending_q && !start;
+  assign live_launch = launch_q.valid && ring_i[launch_q.ring_idx].cfg.win_length != '0;
+  assign take_launch = live_launch && (!pending_q || start);
+  assign refuse_launch = live_launch && pending_q && !start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,8 +147,12 @@ module jd_adc_capture (
       phase_low_q <= '0;
       pending_ring_q <= '0;
       pending_length_q <= '0;
+      latest_ring_q <= '0;
     end else begin
       launch_q <= launch_i;
+      if (live_launch) begin
+        latest_ring_q <= launch_q.ring_idx;
+      end
       if (take_launch) begin
         pending_q <= 1'b1;
         wait_q <= delay[DelayWidth-1:SerBinWidth];
@@ -169,14 +174,9 @@ module jd_adc_capture (
   assign start_align = {wait_q[0], phase_low_q};
 
   always_comb begin
-    // Outside a window, announce the pending pulse so that the NCO can take its increment early
-    side = '{
-        win: 1'b0,
-        sop: 1'b0,
-        eop: 1'b0,
-        ring_idx: pending_q ? pending_ring_q : ring_q,
-        align: align_q
-    };
+    // Outside a window, announce the latest launch, refused or not, so that the NCO can take its
+    // increment early
+    side = '{win: 1'b0, sop: 1'b0, eop: 1'b0, ring_idx: latest_ring_q, align: align_q};
     if (start && !overlap) begin
       side = '{
           win: 1'b1,

@@ -81,7 +81,7 @@ Downconverter
 NCO and mixer
 ~~~~~~~~~~~~~
 
-The accumulator advances by twice the increment each cycle. Lane 0 takes the accumulator and lane 1 the accumulator plus the increment, so there is one 32-bit add per register. The increment is loaded when the capture announces a new pulse and again at its bin 0 (see the interface specification). Outside a window the capture sends the pending pulse's ring index on the sideband from the launch on, so the downconverter sees the new pulse without a launch port of its own. The change takes effect in the cycle of the load, which avoids a second add in series.
+The accumulator advances by twice the increment each cycle. Lane 0 takes the accumulator and lane 1 the accumulator plus the increment, so there is one 32-bit add per register. The increment is loaded when the capture announces a new pulse and again at its bin 0 (see the interface specification). Outside a window the capture sends the ring index of the latest launch on the sideband from the launch on, whether the launch is later refused or not, so the downconverter sees every new pulse without a launch port of its own. A refused launch therefore loads its increment just as a taken one does. The change takes effect in the cycle of the load, which avoids a second add in series.
 
 A six-bit counter holds the cycles since the increment last changed, saturating at 53. The filters of a bin reach back 53 cycles from its slot start, so the bin is unsettled while the counter is below 53 at its slot start. The flag travels with the sideband through both half-bands to the matched filter, whose output stage writes zero for such a bin. Counting at the mixer gives the exact number of unsettled bins for any launch time and window offset, which a rule downstream could only bound.
 

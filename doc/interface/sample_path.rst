@@ -91,7 +91,7 @@ The NCO is a 32-bit phase accumulator that free-runs from reset. The phase advan
 
 The first load gives the pulse its increment from its launch on, so that the samples ahead of its bin 0, which the filters also use, are mixed with the pulse's own frequency. The second repeats it. It matters only when a pulse has the same ring index as the one before, which happens only for the first launch after reset. Every later launch, including the first one after an ARM, has a ring index other than that of the launch before it.
 
-A refused launch makes the first load as any launch does, because its ring index is on ``ring_idx`` outside windows from c_L - 1 on. Its increment is therefore loaded at c_L - 1, or at the first cycle after a window that is open then. It makes no load at c_0, since it has no bin 0. The increment it loads stays in force until the next launch loads its own, and a change that it makes counts as a change for the unsettled bins of later pulses (see Changing the NCO increment). Like any load that comes within 52 cycles of the first cycle after a window, it reaches that window's last bins (see Loads after a window).
+A refused launch makes the first load as any launch does, because its ring index is on ``ring_idx`` outside windows from c_L - 1 on. Its increment is therefore loaded at c_L - 1, or at the first cycle after a window that is open then. It makes no load at c_0, since it has no bin 0. When the launch is refused because an earlier window has not opened yet, that window loads its own increment again at its c_0, and ``ring_idx`` returns to the refused launch after it, so the first cycle after that window loads the refused launch's increment once more. The increment it loads stays in force until the next launch loads its own, and a change that it makes counts as a change for the unsettled bins of later pulses (see Changing the NCO increment). Like any load that comes within 52 cycles of the first cycle after a window, it reaches that window's last bins (see Loads after a window).
 
 With a constant increment the phase of lane i at port cycle c is
 
