@@ -103,7 +103,7 @@ Bits       Field
 0          Faded: the bin was faded when the record was written
 =========  ==================================================================
 
-The acquisition sequence number counts launches. A record is accepted (HIT) only if its tag equals that of the previous pulse and its burst's failed-write bit is clear. Otherwise it is stale. The bin is then handled as a reinitialized bin and counted. A reinitialized bin outputs the invalid code, and its new record holds the current samples, phase 0, high-pass state 0, the current tag and the reinitialized flag.
+The acquisition sequence number counts launches, refused ones included. An ARM takes no number, so the first pulse after an ARM has the number that follows the last launch before it. A record is accepted (HIT) only if its tag equals that of the previous pulse and its burst's failed-write bit is clear. Otherwise it is stale. The bin is then handled as a reinitialized bin and counted. A reinitialized bin outputs the invalid code, and its new record holds the current samples, phase 0, high-pass state 0, the current tag and the reinitialized flag.
 
 Record status
 ~~~~~~~~~~~~~

@@ -53,6 +53,7 @@ module jd_ctrl_ring
   logic sched_arm_q;
   ring_t ring_q;
   ring_idx_t cur_q;
+  logic [SeqWidth-1:0] cur_seq_q;
   logic [SeqWidth-1:0] next_seq_q;
   cfg_t last_cfg_q;
 
@@ -110,12 +111,13 @@ module jd_ctrl_ring
   always_comb begin
     write_idx = cur_q;
     write_entry.valid = 1'b1;
-    write_entry.seq = next_seq_q;
+    write_entry.seq = cur_seq_q;
     write_entry.cfg = shadow_i;
     write_entry.reinit = 1'b1;
     write_entry.hp_reset = 1'b1;
     if (launch_write) begin
       write_idx = cur_q + 1'b1;
+      write_entry.seq = next_seq_q;
       if (launch_accept) begin
         write_entry.reinit   = reinit_change;
         write_entry.hp_reset = hp_change;
@@ -157,18 +159,23 @@ module jd_ctrl_ring
     end
   end
 
-  // Write the ring
+  // Write the ring. The sequence number counts launches, so an ARM rewrites the current entry
+  // with the number that the last launch gave it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_q <= '0;
       cur_q <= '0;
-      next_seq_q <= '0;
+      cur_seq_q <= '0;
+      next_seq_q <= SeqWidth'(1);
       last_cfg_q <= '0;
     end else if (ring_write) begin
       ring_q[write_idx] <= write_entry;
       cur_q <= write_idx;
-      next_seq_q <= next_seq_q + 1'b1;
       last_cfg_q <= write_entry.cfg;
+      if (launch_write) begin
+        cur_seq_q  <= next_seq_q;
+        next_seq_q <= next_seq_q + 1'b1;
+      end
     end
   end
 
@@ -225,6 +232,8 @@ module jd_ctrl_ring
   `JD_CTRL_RING_ASSERT(a_no_launch_while_arming, arm_pending_q |-> !launch_valid_i)
   `JD_CTRL_RING_ASSERT(a_launches_apart, launch_valid_i |=> !launch_valid_i)
   `JD_CTRL_RING_ASSERT(a_entry_checked, ring_write |-> launch_write || reason == '0)
+  `JD_CTRL_RING_ASSERT(a_current_seq, ring_q[cur_q].seq == cur_seq_q)
+  `JD_CTRL_RING_ASSERT(a_seq_next, next_seq_q == cur_seq_q + 1'b1)
 
   `undef JD_CTRL_RING_ASSERT
 

@@ -70,12 +70,12 @@ L + 1      Decision. With APPLY sampled and no reason bit set, the entry is the 
 L + 2      ``ring_o[idx + 1]`` holds the new entry, ``ring_cur_idx_o`` is idx + 1, and ``irq_o`` follows.
 =========  ====================================================================================================
 
-The earliest launch that captures an APPLY is therefore L = A + 1. A CMD.APPLY written at L + 1 sets APPLY_PENDING again and is captured at the next launch. The entry sequence number (``seq``) is taken from a counter that advances at every ring write.
+The earliest launch that captures an APPLY is therefore L = A + 1. A CMD.APPLY written at L + 1 sets APPLY_PENDING again and is captured at the next launch. The entry sequence number (``seq``) counts launches. The unit keeps the number of the current entry and the number after it in two registers, so that a launch writes the second into the next entry and an ARM writes the first into the current one without an adder in the ring write path. Only a launch advances them. An ARM that follows launches therefore rewrites the entry that the last launch created with the number that it already holds, and the first pulse after the ARM follows the last launch by exactly one.
 
 Arming
 ------
 
-CMD.ARM is checked in its setup cycle against ENABLE, STATUS.ARMED and an ARM still in progress. An ARM is in progress from its access cycle until the scheduler answers, which it does ten cycles after ``sched_cmd_o.arm`` by raising ``sched_status_i.armed`` or pulsing ``sched_events_i.arm_refused``. The scheduler ignores a second arm command in that time, so accepting one would rewrite the ring entry that it has already taken, with a new sequence number and possibly another set. A refusal there answers PSLVERR and sets IRQ ARM_REFUSED with reason 0. An accepted ARM goes through these cycles.
+CMD.ARM is checked in its setup cycle against ENABLE, STATUS.ARMED and an ARM still in progress. An ARM is in progress from its access cycle until the scheduler answers, which it does ten cycles after ``sched_cmd_o.arm`` by raising ``sched_status_i.armed`` or pulsing ``sched_events_i.arm_refused``. The scheduler ignores a second arm command in that time, so accepting one could rewrite the ring entry that it has already taken with another set. A refusal there answers PSLVERR and sets IRQ ARM_REFUSED with reason 0. An accepted ARM goes through these cycles.
 
 =========  ====================================================================================================
 Cycle      Action
@@ -97,7 +97,7 @@ The ring holds four ``ring_entry_t`` registers, all reset to zero, so no entry i
 Field       Value written
 ==========  =========================================================================================
 valid       1
-seq         Sequence counter, incremented at every ring write
+seq         Number of the current entry at an ARM, one more at a launch
 reinit      1 at an ARM, or when WIN_OFFSET, WIN_LENGTH, STATE_BASE, NCO_INC or MF_SET differ from the newest entry
 hp_reset    1 at an ARM, or when GAUGE, HP_K or OUT_MODE differ from the newest entry
 cfg         Shadow set when applied or armed, otherwise a copy of the newest entry
@@ -127,7 +127,7 @@ A pulse whose window opens in cycle c_0 loads its taps from c_0 + 48 to c_0 + 60
 Assertions
 ----------
 
-The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, no addend or latency write takes effect while the scheduler is armed, every ring entry that is not a copy passed its checks, ``sched_cmd_o.arm`` is only sent while enabled, the scheduler answers an arm within 16 cycles, STATUS.IDLE rises only with a full idle count and only after a cycle with ENABLE low, it is 1 after every cycle with ENABLE low outside a drain, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
+The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, no addend or latency write takes effect while the scheduler is armed, every ring entry that is not a copy passed its checks, the current entry holds the current sequence number, ``sched_cmd_o.arm`` is only sent while enabled, the scheduler answers an arm within 16 cycles, STATUS.IDLE rises only with a full idle count and only after a cycle with ENABLE low, it is 1 after every cycle with ENABLE low outside a drain, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
 
 Verification
 ------------
