@@ -131,4 +131,3 @@ top_step_open_window_nco_XFAIL := the pulse after a refused launch zeroes head b
 RUNS += top_step_open_window_arm_tag
 top_step_open_window_arm_tag_BUILD := top
 top_step_open_window_arm_tag_ARGS := +seed=70 +test=step_open_window +arm_tag_rule +max_cycles=200000
-top_step_open_window_arm_tag_XFAIL := the first pulse after an ARM that follows launches gets a tag two above the last launch's
