@@ -137,8 +137,8 @@ Two runs cover the unit. ``regs_top`` drives only the ports of jd_top. It compar
 ==========  =========================  ==================================================
 Run         Command                    Result
 ==========  =========================  ==================================================
-regs_top    ``make run-regs_top``      PASS, 4,148 checks, two wait states on the first access after reset
-regs_unit   ``make run-regs_unit``     PASS, 8,772 checks, 22 random sets accepted and 98 rejected
+regs_top    ``make run-regs_top``      PASS, 4,155 checks, two wait states on the first access after reset
+regs_unit   ``make run-regs_unit``     FAIL, 8,933 checks with 30 errors, 22 random sets accepted and 98 rejected
 ==========  =========================  ==================================================
 
 Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench, because a train of 2^32 events does not fit in a test run. The register run at the top level checks the counters for their reset value and clearing, and the top-level runs ``top_counters`` and ``top_irq`` raise the events with traffic and compare every count with the reference model.
@@ -146,6 +146,7 @@ Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench
 Known issues
 ------------
 
+* ``regs_unit`` fails on 30 checks of the ``seq`` field, every one from the second ARM after reset on. Its bench still advances the sequence number at every ring write, ARM included, while the record layout counts launches only.
 * Because of the reset synchronizer, the first access after ``rst_ni`` rises sees two wait states, and the register map states zero wait states without that exception.
 * An ARM refused for ENABLE, STATUS.ARMED or the scheduler's T0 range reports reason 0, because the register map defines reason bits for the four checks only.
 * The idle hold of 512 cycles rests on the sample path from the capture to the packer being shorter than that. No test measures that latency against the hold yet.
