@@ -247,18 +247,27 @@ function automatic logic differs_hp(tb_cfg_t a, tb_cfg_t b);
       || ((a.filter >> 8) & 3) != ((b.filter >> 8) & 3);
 endfunction
 
+// Sequence number of the entry at ring_cur_idx. Only a launch advances it, and an ARM
+// rewrites the current entry with it, so it is 0 from reset until the first launch.
+logic [SeqWidth-1:0] seq_current;
+
+// Sequence number of the entry named by the latest launch, as seen on the ring
+logic [SeqWidth-1:0] seq_launched;
+
 // Launch in the current cycle; the caller is at a falling edge
 task automatic launch_now();
   launch.valid = 1'b1;
   launch.ring_idx = ring_cur_idx;
   launch.ser_bin = 3'($urandom());
+  seq_launched = ring[ring_cur_idx].seq;
+  check_eq("launched entry holds the current number", 32'(seq_launched), 32'(seq_current));
+  seq_current++;
   @(negedge clk);
   launch.valid = 1'b0;
 endtask
 
 // Launch, then check the ring has advanced two cycles after the launch cycle
 tb_cfg_t current;
-logic [SeqWidth-1:0] seq_expected;
 
 task automatic launch_and_check(string what, bit applied, tb_cfg_t next);
   ring_idx_t previous = ring_cur_idx;
@@ -269,13 +278,17 @@ task automatic launch_and_check(string what, bit applied, tb_cfg_t next);
            32'(ring_idx_t'(previous + 1)));
   if (applied) begin
     check_entry(what, ring_cur_idx, next, differs_reinit(next, current), differs_hp(next, current),
-                seq_expected);
+                seq_current);
     current = next;
   end else begin
-    check_entry(what, ring_cur_idx, current, 1'b0, 1'b0, seq_expected);
+    check_entry(what, ring_cur_idx, current, 1'b0, 1'b0, seq_current);
   end
-  seq_expected++;
 endtask
+
+// Check that an ARM left the current entry's number alone
+function automatic void check_arm_seq(string what);
+  check_eq($sformatf("%s: seq after the ARM", what), 32'(ring[ring_cur_idx].seq), 32'(seq_current));
+endfunction
 
 // Arm with a set and check pulse 0's entry
 task automatic arm_and_check(string what, tb_cfg_t c);
@@ -284,8 +297,7 @@ task automatic arm_and_check(string what, tb_cfg_t c);
   wr("CMD", jd_const("JD_CMD_ARM"));
   wait_cycles(14);
   check_eq($sformatf("%s: arm pulses", what), arm_pulses, previous + 1);
-  check_entry(what, ring_cur_idx, c, 1'b1, 1'b1, seq_expected);
-  seq_expected++;
+  check_entry(what, ring_cur_idx, c, 1'b1, 1'b1, seq_current);
   current = c;
   rd("STATUS", data);
   check_eq($sformatf("%s: armed", what), data & jd_const("JD_STATUS_ARMED"),
@@ -309,7 +321,7 @@ task automatic unit_apply();
   c = base_cfg();
   write_cfg(c);
   wr("CTRL", jd_const("JD_CTRL_ENABLE"));
-  seq_expected = 0;
+  seq_current = 0;
   arm_and_check("arm", c);
 
   // A launch without APPLY copies the set
@@ -441,7 +453,7 @@ task automatic unit_arm();
   wait_cycles(14);
   rd("APPLY_STATUS", data);
   check_eq("scheduler refusal", data & 32'h300, jd_const("JD_APPLY_STATUS_ARM_REFUSED"));
-  seq_expected++;
+  check_entry("entry after a scheduler refusal", ring_cur_idx, c, 1'b1, 1'b1, seq_current);
 
   // Re-arm with a new set, which becomes pulse 0 of the new run
   arm_and_check("re-arm with a new set", c);
@@ -461,8 +473,7 @@ task automatic unit_arm();
   check_true("scheduler model still arming at the second ARM", sched_status.armed === 1'b0);
   wait_cycles(14);
   check_eq("one arm pulse for two ARM commands", arm_pulses, previous + 1);
-  check_entry("entry after a refused second ARM", ring_cur_idx, c, 1'b1, 1'b1, seq_expected);
-  seq_expected++;
+  check_entry("entry after a refused second ARM", ring_cur_idx, c, 1'b1, 1'b1, seq_current);
   rd("IRQ_STATUS", data);
   check_eq("ARM_REFUSED for the second ARM", data, jd_const("JD_IRQ_ARM_REFUSED"));
   rd("STATUS", data);
@@ -523,7 +534,7 @@ task automatic unit_timing_frozen();
     check_true($sformatf("%s right behind ARM gave no PSLVERR", timing_regs[i]), err);
     check_true("scheduler model still arming", sched_status.armed === 1'b0);
     wait_cycles(14);
-    seq_expected++;
+    check_arm_seq($sformatf("ARM before the %s checks", timing_regs[i]));
     expect_reg(timing_regs[i], old_value);
 
     // Refuse every one of them while armed, and leave other time base registers writable
@@ -559,7 +570,7 @@ task automatic unit_timing_frozen();
   wr("CMD", jd_const("JD_CMD_ARM"));
   timing_write("during a refused ARM", "ADDEND_FRAC", 1'b1);
   wait_cycles(14);
-  seq_expected++;
+  check_arm_seq("ARM refused by the scheduler");
   rd("APPLY_STATUS", data);
   check_eq("scheduler refused the ARM", data & 32'h300, jd_const("JD_APPLY_STATUS_ARM_REFUSED"));
   foreach (timing_regs[j]) timing_write("after a refused ARM", timing_regs[j], 1'b0);
@@ -691,7 +702,7 @@ task automatic unit_write_refusal();
   // Give every reason that applies: armed, loop enabled and busy together
   wr("CMD", jd_const("JD_CMD_ARM"));
   wait_cycles(14);
-  seq_expected++;
+  check_arm_seq("ARM for the reason checks");
   rd("STATUS", data);
   check_eq("armed for the reason checks", data & jd_const("JD_STATUS_ARMED"),
            jd_const("JD_STATUS_ARMED"));
@@ -1232,11 +1243,10 @@ task automatic unit_coef_sets();
       launch_now();
     end
   join
-  seq_expected++;
   wait_cycles(2);
   check_true("set 0 write in the launch cycle gave no PSLVERR", err);
   check_eq("set 0 write in the launch cycle: coefficient pulses", coef_pulses, previous);
-  check_entry("copy at launch n + 1", ring_cur_idx, next, 1'b0, 1'b0, seq_expected - 1);
+  check_entry("copy at launch n + 1", ring_cur_idx, next, 1'b0, 1'b0, seq_current);
   coef_write_expect("set 0 after the launch on set 1", 0, 1'b0);
   coef_write_expect("set 1 in use", 1, 1'b1);
 
@@ -1252,7 +1262,6 @@ task automatic unit_coef_sets();
     launch_now();
     apb_write(12'(jd_reg("COEF_DATA")), 32'h2468, err);
   join
-  seq_expected++;
   wait_cycles(2);
   check_true("set 1 write in the cycle after the launch refused", !err);
   check_eq("set 1 write after the launch: coefficient pulses", coef_pulses, previous + 1);
@@ -1497,6 +1506,64 @@ task automatic unit_reset_idle();
            jd_const("JD_STATUS_IDLE"));
 endtask
 
+// Sequence numbers across ARMs that follow launches
+task automatic unit_arm_seq();
+  tb_cfg_t c;
+  logic [31:0] data;
+  logic [SeqWidth-1:0] last_launch, seq_before;
+  $display("tb_regs: sequence numbers across ARMs after launches");
+
+  // Re-arm after the launches and the drain of the previous run
+  c = base_cfg();
+  c.gauge = 12;
+  write_cfg(c);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  last_launch = seq_launched;
+  seq_before = ring[ring_cur_idx].seq;
+  check_eq("entry before the re-arm is one above the last launch", 32'(seq_before),
+           32'(SeqWidth'(last_launch + 1)));
+  arm_and_check("re-arm after a drain", c);
+  check_eq("re-arm after a drain keeps the current number", 32'(ring[ring_cur_idx].seq),
+           32'(seq_before));
+  launch_and_check("first launch after the re-arm", 1'b0, c);
+  check_eq("first launch after the re-arm follows the last launch", 32'(seq_launched),
+           32'(SeqWidth'(last_launch + 1)));
+
+  // Launch past a full turn of the ring, then disarm
+  for (int n = 0; n < 5; n++) launch_and_check($sformatf("launch %0d of the turn", n), 1'b0, c);
+  wr("CMD", jd_const("JD_CMD_DISARM"));
+  wait_cycles(2);
+
+  // Arm refused by the scheduler, then accepted, with no launch in between
+  c.win_offset = 600;
+  write_cfg(c);
+  last_launch = seq_launched;
+  seq_before = ring[ring_cur_idx].seq;
+  refuse_next_arm = 1'b1;
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wait_cycles(14);
+  rd("APPLY_STATUS", data);
+  check_eq("scheduler refused the ARM after launches", data & 32'h300,
+           jd_const("JD_APPLY_STATUS_ARM_REFUSED"));
+  check_entry("entry after the refused ARM", ring_cur_idx, c, 1'b1, 1'b1, seq_current);
+  check_eq("refused ARM keeps the current number", 32'(ring[ring_cur_idx].seq), 32'(seq_before));
+  c.gauge = 13;
+  write_cfg(c);
+  arm_and_check("ARM after the refused one", c);
+  check_eq("ARM after the refused one keeps the current number", 32'(ring[ring_cur_idx].seq),
+           32'(seq_before));
+  launch_and_check("first launch after the refused ARM", 1'b0, c);
+  check_eq("first launch after the refused ARM follows the last launch", 32'(seq_launched),
+           32'(SeqWidth'(last_launch + 1)));
+
+  // Leave the block disarmed and disabled
+  wr("CMD", jd_const("JD_CMD_DISARM"));
+  wr("CTRL", 0);
+  wait_idle("after the sequence checks");
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+endtask
+
 task automatic run_unit();
   logic [31:0] data;
   apply_reset(5);
@@ -1515,4 +1582,5 @@ task automatic run_unit();
   unit_coef_sets();
   unit_coef_drain();
   unit_check_limits();
+  unit_arm_seq();
 endtask
