@@ -132,13 +132,13 @@ The unit carries concurrent assertions on the facts it relies on: every launch n
 Verification
 ------------
 
-Two runs cover the unit. ``regs_top`` drives only the ports of jd_top. It compares the C header with the register tables of the interface specification (offset, access type and reset value of every register, and the bit of every interrupt, in both directions) and its trace magic, version and invalid code with the RTL package, reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, a read in the first cycle after reset, and a STATUS read whose setup cycle is the first ready cycle after reset, which must return IDLE = 1. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM or a launch, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It also checks that every counter and every interrupt bit has an event source in the bench, every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a counter read right behind its clear with events in the clear's access cycle and in both cycles of the read, reads of other registers right behind a counter read, a train of 100,000 events, saturation with an event in the setup cycle of the read, the command pulses, the coefficient port and the time latch. Its scheduler model answers an arm ten cycles after the command and ignores an arm in that time, and its time base model stays busy for 63 cycles after a step, as the timing section of the interface specification gives for the real units. With these it checks a second ARM while the scheduler arms, writes to each of ADDEND_NS, ADDEND_FRAC, SER_LATENCY and DES_LATENCY right behind an ARM, while armed, right behind a DISARM (judged by STATUS.ARMED in the write's setup cycle), after the disarm and during an ARM that the scheduler refuses, two CMD.STEP writes back to back, STEP_BUSY present only in the setup cycle, and busy rising in the access cycle, where the request must be held until the time base is free and then taken once. It measures the cycles from the last busy cycle of each unit, and from an ENABLE clear, to the rise of ``irq_o`` for IRQ IDLE, including a restart by the packer within the hold and one by the capture in the last cycle of the hold. It checks coefficient writes into the sets of the launched and the next pulse across an MF_SET change, with the write's setup cycle in the launch cycle and in the cycle after it, after an ARM, and with ENABLE clear. During a drain that starts right after a launch it checks that both sets are refused, including a write whose setup cycle is the last cycle before STATUS.IDLE rises, and that a write whose setup cycle is the cycle in which IDLE rises is taken. It reads STATUS in each of the first four ready cycles after a reset with all three units reporting busy. It applies the reset set, the same set with one nanosecond less, windows at and around the one-bin margin, and twelve trace selections with large counts and strides around the bound, each with the expected reason bits written into the test. ``regs_top`` checks through the top level that STATUS.IDLE is still 0 twenty cycles before the end of the hold and 1 after it.
+Two runs cover the unit. ``regs_top`` drives only the ports of jd_top. It compares the C header with the register tables of the interface specification (offset, access type and reset value of every register, and the bit of every interrupt, in both directions) and its trace magic, version and invalid code with the RTL package, reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, a read in the first cycle after reset, and a STATUS read whose setup cycle is the first ready cycle after reset, which must return IDLE = 1. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM or a launch, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It checks the sequence number of the entry that every launch names, and it re-arms after launches, once after a drain and once after an ARM that the scheduler refuses. Every ARM must leave the number of the current entry unchanged, and the first launch after it must be one above the last launch before it. It also checks that every counter and every interrupt bit has an event source in the bench, every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a counter read right behind its clear with events in the clear's access cycle and in both cycles of the read, reads of other registers right behind a counter read, a train of 100,000 events, saturation with an event in the setup cycle of the read, the command pulses, the coefficient port and the time latch. Its scheduler model answers an arm ten cycles after the command and ignores an arm in that time, and its time base model stays busy for 63 cycles after a step, as the timing section of the interface specification gives for the real units. With these it checks a second ARM while the scheduler arms, writes to each of ADDEND_NS, ADDEND_FRAC, SER_LATENCY and DES_LATENCY right behind an ARM, while armed, right behind a DISARM (judged by STATUS.ARMED in the write's setup cycle), after the disarm and during an ARM that the scheduler refuses, two CMD.STEP writes back to back, STEP_BUSY present only in the setup cycle, and busy rising in the access cycle, where the request must be held until the time base is free and then taken once. It measures the cycles from the last busy cycle of each unit, and from an ENABLE clear, to the rise of ``irq_o`` for IRQ IDLE, including a restart by the packer within the hold and one by the capture in the last cycle of the hold. It checks coefficient writes into the sets of the launched and the next pulse across an MF_SET change, with the write's setup cycle in the launch cycle and in the cycle after it, after an ARM, and with ENABLE clear. During a drain that starts right after a launch it checks that both sets are refused, including a write whose setup cycle is the last cycle before STATUS.IDLE rises, and that a write whose setup cycle is the cycle in which IDLE rises is taken. It reads STATUS in each of the first four ready cycles after a reset with all three units reporting busy. It applies the reset set, the same set with one nanosecond less, windows at and around the one-bin margin, and twelve trace selections with large counts and strides around the bound, each with the expected reason bits written into the test. ``regs_top`` checks through the top level that STATUS.IDLE is still 0 twenty cycles before the end of the hold and 1 after it.
 
 ==========  =========================  ==================================================
 Run         Command                    Result
 ==========  =========================  ==================================================
 regs_top    ``make run-regs_top``      PASS, 4,155 checks, two wait states on the first access after reset
-regs_unit   ``make run-regs_unit``     FAIL, 8,933 checks with 30 errors, 22 random sets accepted and 98 rejected
+regs_unit   ``make run-regs_unit``     PASS, 9,597 checks, 22 random sets accepted and 98 rejected
 ==========  =========================  ==================================================
 
 Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench, because a train of 2^32 events does not fit in a test run. The register run at the top level checks the counters for their reset value and clearing, and the top-level runs ``top_counters`` and ``top_irq`` raise the events with traffic and compare every count with the reference model.
@@ -146,7 +146,6 @@ Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench
 Known issues
 ------------
 
-* ``regs_unit`` fails on 30 checks of the ``seq`` field, every one from the second ARM after reset on. Its bench still advances the sequence number at every ring write, ARM included, while the record layout counts launches only.
 * Because of the reset synchronizer, the first access after ``rst_ni`` rises sees two wait states, and the register map states zero wait states without that exception.
 * An ARM refused for ENABLE, STATUS.ARMED or the scheduler's T0 range reports reason 0, because the register map defines reason bits for the four checks only.
 * The idle hold of 512 cycles rests on the sample path from the capture to the packer being shorter than that. No test measures that latency against the hold yet.
