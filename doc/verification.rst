@@ -29,6 +29,8 @@ Testbenches
    * - ``tb_gauge``
      - The gauge filter and trace packer at the top level, reusing the ``tb_top`` environment, with a bit-exact gauge model fed from the records that the block reads and writes.
 
+The benches ``tb_top``, ``tb_gauge`` and ``tb_timing`` and the gate-level reset check place ``jd_top`` through one harness, ``tb_harness`` in ``dv/harness``. It ties PPROT to 0 and carries the AXI4 and AXI4-Stream ports as the packed request, response and stream structs of the design package, so that a bench connects each of these buses as one signal. The design is its instance ``u_dut``, and a test that reaches an internal net names it through ``u_harness.u_dut``.
+
 Runs
 ----
 

@@ -34,8 +34,8 @@ case $check in
   reset)
     # Start every flop and RAM word unknown in Icarus and check the control outputs after reset
     echo "== gate: Icarus build of the reset check"
-    iverilog -g2012 -o "$out/tb_gate_reset.vvp" -s tb_gate_reset dv/gate/tb_gate_reset.sv \
-      rtl/sim/*.sv "$netlist" "${libs[@]}" > "$out/reset_build.log" 2>&1 \
+    iverilog -g2012 -o "$out/tb_gate_reset.vvp" -s tb_gate_reset rtl/jd_pkg.sv dv/harness/tb_harness.sv \
+      dv/gate/tb_gate_reset.sv rtl/sim/*.sv "$netlist" "${libs[@]}" > "$out/reset_build.log" 2>&1 \
       || { tail -20 "$out/reset_build.log"; echo "gate reset: build FAIL"; exit 1; }
     echo "== gate: Icarus run"
     vvp -n "$out/tb_gate_reset.vvp" | tee "$out/reset.log"

@@ -7,5 +7,6 @@ dv/env/jd_env_pkg.sv
 dv/tb_gauge/jd_gauge_pkg.sv
 dv/tb_gauge/tb_gauge_if.sv
 dv/tb_gauge/jd_gauge_tests_pkg.sv
+dv/harness/tb_harness.sv
 dv/tb_gauge/tb_gauge.sv
 dv/coverage/jd_cov_monitors.sv

@@ -89,70 +89,31 @@ module tb_timing;
   logic dac_sdin;
   logic irq;
 
-  jd_top dut (
-      .clk_i(clk),
-      .rst_ni(rst_n),
-      .adc_x_i(adc_x),
-      .adc_y_i(adc_y),
-      .paddr_i(paddr),
-      .psel_i(psel),
-      .penable_i(penable),
-      .pwrite_i(pwrite),
-      .pwdata_i(pwdata),
-      .pstrb_i(pstrb),
-      .pprot_i(3'b000),
-      .pready_o(pready),
-      .prdata_o(prdata),
-      .pslverr_o(pslverr),
-      .m_axi_awid_o(axi_req.aw.id),
-      .m_axi_awaddr_o(axi_req.aw.addr),
-      .m_axi_awlen_o(axi_req.aw.len),
-      .m_axi_awsize_o(axi_req.aw.size),
-      .m_axi_awburst_o(axi_req.aw.burst),
-      .m_axi_awlock_o(axi_req.aw.lock),
-      .m_axi_awcache_o(axi_req.aw.cache),
-      .m_axi_awprot_o(axi_req.aw.prot),
-      .m_axi_awqos_o(axi_req.aw.qos),
-      .m_axi_awvalid_o(axi_req.aw_valid),
-      .m_axi_awready_i(axi_rsp.aw_ready),
-      .m_axi_wdata_o(axi_req.w.data),
-      .m_axi_wstrb_o(axi_req.w.strb),
-      .m_axi_wlast_o(axi_req.w.last),
-      .m_axi_wvalid_o(axi_req.w_valid),
-      .m_axi_wready_i(axi_rsp.w_ready),
-      .m_axi_bid_i(axi_rsp.b_id),
-      .m_axi_bresp_i(axi_rsp.b_resp),
-      .m_axi_bvalid_i(axi_rsp.b_valid),
-      .m_axi_bready_o(axi_req.b_ready),
-      .m_axi_arid_o(axi_req.ar.id),
-      .m_axi_araddr_o(axi_req.ar.addr),
-      .m_axi_arlen_o(axi_req.ar.len),
-      .m_axi_arsize_o(axi_req.ar.size),
-      .m_axi_arburst_o(axi_req.ar.burst),
-      .m_axi_arlock_o(axi_req.ar.lock),
-      .m_axi_arcache_o(axi_req.ar.cache),
-      .m_axi_arprot_o(axi_req.ar.prot),
-      .m_axi_arqos_o(axi_req.ar.qos),
-      .m_axi_arvalid_o(axi_req.ar_valid),
-      .m_axi_arready_i(axi_rsp.ar_ready),
-      .m_axi_rid_i(axi_rsp.r_id),
-      .m_axi_rdata_i(axi_rsp.r_data),
-      .m_axi_rresp_i(axi_rsp.r_resp),
-      .m_axi_rlast_i(axi_rsp.r_last),
-      .m_axi_rvalid_i(axi_rsp.r_valid),
-      .m_axi_rready_o(axi_req.r_ready),
-      .m_axis_tdata_o(axis.data),
-      .m_axis_tkeep_o(axis.keep),
-      .m_axis_tlast_o(axis.last),
-      .m_axis_tvalid_o(axis.valid),
-      .m_axis_tready_i(1'b1),
-      .pps_ref_des_i(pps_ref),
-      .pps_out_ser_o(pps_out),
-      .launch_ser_o(launch_word),
-      .dac_sclk_o(dac_sclk),
+  tb_harness u_harness (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .adc_x_i    (adc_x),
+      .adc_y_i    (adc_y),
+      .paddr_i    (paddr),
+      .psel_i     (psel),
+      .penable_i  (penable),
+      .pwrite_i   (pwrite),
+      .pwdata_i   (pwdata),
+      .pstrb_i    (pstrb),
+      .pready_o   (pready),
+      .prdata_o   (prdata),
+      .pslverr_o  (pslverr),
+      .axi_req_o  (axi_req),
+      .axi_rsp_i  (axi_rsp),
+      .axis_o     (axis),
+      .tready_i   (1'b1),
+      .pps_ref_i  (pps_ref),
+      .pps_out_o  (pps_out),
+      .launch_o   (launch_word),
+      .dac_sclk_o (dac_sclk),
       .dac_sync_no(dac_sync_n),
-      .dac_sdin_o(dac_sdin),
-      .irq_o(irq)
+      .dac_sdin_o (dac_sdin),
+      .irq_o      (irq)
   );
 
   // Converter words
@@ -208,6 +169,12 @@ module tb_timing;
     end
   endfunction
 
+  // Read the time base output of this cycle from inside the block
+  function automatic tfix_t core_time();
+    return tfix_from(u_harness.u_dut.tai_time.sec, u_harness.u_dut.tai_time.ns,
+                     u_harness.u_dut.tai_time.frac);
+  endfunction
+
   // Sample the serial outputs and drive the plant every cycle
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -217,7 +184,7 @@ module tb_timing;
       dac_dec.sample(cycle, dac_sclk, dac_sync_n, dac_sdin);
     end
     if (trace_time) begin
-      time_trace[cycle] = tfix_from(dut.tai_time.sec, dut.tai_time.ns, dut.tai_time.frac);
+      time_trace[cycle] = core_time();
     end
     if (cycle > watchdog_cycles) begin
       $display("TEST FAILED: cycle watchdog at %0d in %s", cycle, test_name);
@@ -243,7 +210,7 @@ module tb_timing;
   // Place the edge of a boundary that falls in the word of cycle + AutoLead, from the time of this cycle
   localparam int AutoLead = 16;
   function automatic void place_boundary_edge();
-    tfix_t now = tfix_from(dut.tai_time.sec, dut.tai_time.ns, dut.tai_time.frac);
+    tfix_t now = core_time();
     tfix_t word_time = now + tfix_t'(AutoLead) * time_model.addend;
     tfix_t bin = time_model.bin();
     tfix_t interval = tfix_t'(auto_interval_ns) <<< 32;
