@@ -108,10 +108,11 @@ define run_recipe
   '$($*_POST)' $(BUILD)/runs
 endef
 
-# Within make test each run waits only for its own bench, so the long runs start early, and every
-# run is made again even if its result is newer than the bench. A run asked for alone does not
-# rebuild its bench.
-CHAIN_RUNS ?= $(if $(WITH_TEST),1)
+# Within make test and make run-NAME each run waits only for its own bench, so the long runs start
+# early, and every run is made again even if its result is newer than the bench. Every bench is
+# built once per command, however many runs use it. A result file asked for alone does not rebuild
+# its bench.
+CHAIN_RUNS ?= $(if $(WITH_TEST)$(filter run-%,$(GOALS)),1)
 bench_of = $(if $($(1)_BUILD),$(BUILD)/sim/$($(1)_BUILD)/V$($(1)_BUILD))
 .SECONDEXPANSION:
 ifeq ($(CHAIN_RUNS),1)
@@ -122,13 +123,12 @@ $(BUILD)/runs/%.result:
 	$(run_recipe)
 endif
 
-# Single run by name: make run-NAME
-run-%:
-	@mkdir -p $(BUILD)/runs
-	@$(MAKE) --no-print-directory COVERAGE=$(COVERAGE) $(BUILD)/sim/$($*_BUILD)/V$($*_BUILD)
-	@rm -f $(BUILD)/runs/$*.result
-	@$(MAKE) --no-print-directory $(BUILD)/runs/$*.result
-	@cat $(BUILD)/runs/$*.result
+# Runs by name: make run-NAME, or make -j run-NAME run-OTHER. Keep each result, which make would
+# otherwise delete as an intermediate file.
+$(foreach run,$(patsubst run-%,%,$(filter run-%,$(GOALS))),$(if $($(run)_BUILD),,$(error no run named $(run))))
+.PRECIOUS: $(BUILD)/runs/%.result
+run-%: $(BUILD)/runs/%.result
+	@cat $<
 
 # Merge the coverage data of the last make test and report lines, branches and cover points
 coverage: $(WITH_TEST)
