@@ -113,7 +113,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``servo_top_whole_second``
      - The same closed loop at 100 us with software steps of -1 s and then +1 s through CMD.STEP once locked. The -1 s step wraps the seconds below zero. STATUS.LOCKED must stay set, the TIME registers after each step must equal the servo model's time with the step applied at its cycle J (modulo 2^48 s), and every DAC frame, header flag and servo counter must match the servo model, which is told of each step.
    * - ``top_servo_fullscale``
-     - The same closed loop at 100 us while the converters are driven with synthesized input near, at and past full scale, changing level every interval, with the unit assertions enabled and overrange reported in the trailers.
+     - The same closed loop at 100 us while the converters are driven with synthesized input near, at and past full scale, changing level every interval, with the unit assertions enabled and overrange reported in the trailers. The pulses launched before lock are checked against the reference model (trace samples, headers and trailers, launch edges and written records), and their launch edges after the loop's time step are taken in the stepped time. They must span the four converter levels. Pulses launched after lock are not compared, because the scoreboard expects the lock flags clear, and a grid point skipped by a forward step would end the comparison there.
    * - ``step_busy_hold``, ``ref_step_edge``, ``step_catchup``, ``armed_latency``, ``launch_residual``
      - A CMD.STEP held until the time base takes it, reference edges placed around a step, a step while the scheduler catches up, latency and addend writes refused while armed and applied when disarmed, and the launch residual on every launch.
    * - ``top_random_cfg``, ``top_random_cfg_b``, ``top_midtrace``, ``top_hostbp_select``

@@ -317,6 +317,7 @@
         env.synth.gate_bins = cfg.gate_bins;
         env.synth.fiber_bins = fiber_of_bin(cfg, cfg.win_length) + 1024;
         env.synth.build();
+        env.record_adc = 1;
         fullscale_level(0);
       end else begin
         env.adc.source = jd_converter::SRC_ZERO;
@@ -487,6 +488,24 @@
         check(irq_status[IrqLockGained], "LOCK_GAINED interrupt not set");
       end
       drain();
+
+      // Compare the pulses launched before lock with the model, because the scoreboard expects clear lock flags.
+      // Stop early at a grid point that the loop's time step skipped.
+      if (fullscale) begin
+        int unsigned pulses = 0;
+        foreach (servo.steps[i]) begin
+          step_cycle.push_back(servo.steps[i].cycle + 64);
+          step_tu.push_back(servo.steps[i].value);
+        end
+        while (arm_trace + pulses < env.sink.traces.size() && arm_launch + pulses < env.launch_pin.rises.size() &&
+               env.sink.traces[arm_trace + pulses].pulse_index == 48'(pulses) &&
+               servo_flags_at(env.launch_pin.rises[arm_launch + pulses] >>> 3, 16) == 0)
+          pulses++;
+        $display("[%0d] servo: the first %0d pulses, launched before lock, compared with the model", env.cycle, pulses);
+        check(longint'(pulses) * longint'(cfg.period_ns) >= 4 * ref_interval_ns,
+              $sformatf("the %0d pulses before lock do not span the four converter levels", pulses));
+        check_run(cfg, pulses, 0);
+      end
       foreach (servo.trace[i]) if (i < 40) $display("%s", servo.trace[i]);
     endtask
 

@@ -225,10 +225,17 @@
       return grid;
     endfunction
 
+    // Add up the time steps that the time base shows at a pin position
+    function longint steps_before(longint pin);
+      longint sum = 0;
+      foreach (step_cycle[i]) if (pin >= 8 * step_cycle[i]) sum += step_tu[i];
+      return sum;
+    endfunction
+
     // Check the launch edge at the pin and the header time against grid point k
     function void check_launch(int unsigned k, jd_trace tr, jd_pulse_cfg cfg);
       longint pin = env.launch_pin.rises[arm_launch + k];
-      longint edge_time = time_ref + (pin - 8 * longint'(cycle_ref)) * BinTu;
+      longint edge_time = time_ref + (pin - 8 * longint'(cycle_ref)) * BinTu + steps_before(pin);
       longint grid = grid_time(k, cfg);
       longint lead = grid - edge_time;
       longint edge_ns = edge_time >>> 32;

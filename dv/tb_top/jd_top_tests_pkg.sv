@@ -25,6 +25,10 @@ package jd_top_tests_pkg;
     longint time_t0;
     jd_pulse_cfg period_of[$];
 
+    // Time steps taken since the reference read, by the cycle from which the time base shows them
+    longint step_cycle[$];
+    longint step_tu[$];
+
     // Count the records of dropped write bursts, which the memory never logs, instead of failing on them
     bit records_may_drop;
     int unsigned missing_records;
