@@ -29,6 +29,8 @@ Testbenches
    * - ``tb_gauge``
      - The gauge filter and trace packer at the top level, reusing the ``tb_top`` environment, with a bit-exact gauge model fed from the records that the block reads and writes.
 
+The benches ``tb_top``, ``tb_gauge`` and ``tb_timing`` and the gate-level reset check place ``jd_top`` through one harness, ``tb_harness`` in ``dv/harness``. It ties PPROT to 0 and carries the AXI4 and AXI4-Stream ports as the packed request, response and stream structs of the design package, so that a bench connects each of these buses as one signal. The design is its instance ``u_dut``, and a test that reaches an internal net names it through ``u_harness.u_dut``.
+
 Runs
 ----
 
@@ -111,7 +113,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``servo_top_whole_second``
      - The same closed loop at 100 us with software steps of -1 s and then +1 s through CMD.STEP once locked. The -1 s step wraps the seconds below zero. STATUS.LOCKED must stay set, the TIME registers after each step must equal the servo model's time with the step applied at its cycle J (modulo 2^48 s), and every DAC frame, header flag and servo counter must match the servo model, which is told of each step.
    * - ``top_servo_fullscale``
-     - The same closed loop at 100 us while the converters are driven with synthesized input near, at and past full scale, changing level every interval, with the unit assertions enabled and overrange reported in the trailers.
+     - The same closed loop at 100 us while the converters are driven with synthesized input near, at and past full scale, changing level every interval, with the unit assertions enabled and overrange reported in the trailers. The pulses launched before lock are checked against the reference model (trace samples, headers and trailers, launch edges and written records), and their launch edges after the loop's time step are taken in the stepped time. They must span the four converter levels. Pulses launched after lock are not compared, because the scoreboard expects the lock flags clear, and a grid point skipped by a forward step would end the comparison there.
    * - ``step_busy_hold``, ``ref_step_edge``, ``step_catchup``, ``armed_latency``, ``launch_residual``
      - A CMD.STEP held until the time base takes it, reference edges placed around a step, a step while the scheduler catches up, latency and addend writes refused while armed and applied when disarmed, and the launch residual on every launch.
    * - ``top_random_cfg``, ``top_random_cfg_b``, ``top_midtrace``, ``top_hostbp_select``
@@ -198,7 +200,7 @@ The random runs draw their stimulus from classes with ``rand`` fields and constr
 Coverage
 --------
 
-``make test`` builds every bench with ``--coverage-line --coverage-user``, and each run writes its own data file next to its log (``build/runs/NAME.cov.dat``). ``make coverage`` then merges the files of every run listed by the ``dv/mk`` fragments with ``verilator_coverage``, writes the merged data, an lcov file and annotated sources under ``build/coverage``, and prints the report (also kept as ``build/coverage/report.txt``). It fails when the data of a run is missing (a run marked as a known issue that failed is named and left out), when a line of the data cannot be parsed, when the design is below 90 % of lines or of branches, when an exclusion matches nothing, or when a cover point bin has no hits and is not listed as a known zero. Run ``make test coverage``. Any other goal, including the mutant builds, builds the benches without coverage unless you give ``COVERAGE=1``, and ``make run-NAME`` builds with coverage so that a single run refreshes its own data.
+``make test`` builds every bench with ``--coverage-line --coverage-user``, and each run writes its own data file next to its log (``build/runs/NAME.cov.dat``). ``make coverage`` then merges the files of every run listed by the ``dv/mk`` fragments with ``verilator_coverage``, writes the merged data, an lcov file and annotated sources under ``build/coverage``, and prints the report (also kept as ``build/coverage/report.txt``). It fails when the data of a run is missing (a run marked as a known issue that failed is named and left out), when a line of the data cannot be parsed, when the design is below 90 % of lines or of branches, when an exclusion matches nothing, or when a cover point bin has no hits and is not listed as a known zero. Run ``make test coverage``. Any other goal, including the mutant builds, builds the benches without coverage unless you give ``COVERAGE=1``, and ``make run-NAME`` builds with coverage so that a single run refreshes its own data. You can name several runs in one command (``make -j3 run-top_e2e run-top_phase run-top_smoke``), and each bench that they use is built once before its runs start.
 
 Only the RTL counts. ``dv/coverage/coverage.vlt`` turns line coverage off in the testbenches and in ``rtl/sim`` (covergroups there still count), and the report leaves out any other point outside ``rtl``. The coverage build also splits generated functions at 500 statements, because the function that registers the design's coverage points is otherwise too large for gcc to compile in reasonable time. The counting is as follows.
 
