@@ -52,10 +52,10 @@ module jd_servo_fsm (
   assign loss_need = (loss_count_i == '0) ? 9'd1 : {1'b0, loss_count_i};
   assign miss_next = {1'b0, cur.miss_run} + 9'd1;
 
-  // Count missing intervals in the loop, and in an acquisition that follows a holdover
+  // Count missing intervals in the loop and in acquisition, whatever HOLDOVER is. An interval
+  // that ends in ACQ_FIRST has had its first edge.
   assign in_loop = cur.state == SERVO_TRACK || cur.state == SERVO_LOCKED;
-  assign acq_counting = cur.holdover
-      && (cur.state == SERVO_ACQ_WAIT || cur.state == SERVO_ACQ_SECOND);
+  assign acq_counting = cur.state == SERVO_ACQ_WAIT || cur.state == SERVO_ACQ_SECOND;
 
   // Count a missing interval and enter holdover at the loss count
   function automatic servo_fsm_t miss_interval(servo_fsm_t fsm, logic [8:0] run_next,
@@ -107,6 +107,7 @@ module jd_servo_fsm (
     end else if (cur.state == SERVO_OFF) begin
       next.state = SERVO_ACQ_WAIT;
       next.seen = 1'b0;
+      next.miss_run = '0;
       next.op = WORD_SEED;
     end else begin
 
@@ -115,9 +116,7 @@ module jd_servo_fsm (
         case (cur.state)
           SERVO_ACQ_WAIT, SERVO_ACQ_SECOND: begin
             next.state = SERVO_ACQ_WAIT;
-            if (acq_counting) begin
-              next = miss_interval(next, miss_next, loss_need);
-            end
+            next = miss_interval(next, miss_next, loss_need);
           end
           SERVO_ACQ_FIRST: next.state = SERVO_ACQ_SECOND;
           SERVO_STEP: begin
@@ -245,8 +244,23 @@ module jd_servo_fsm (
   `JD_FSM_ASSERT(a_missing_counted, events_o.missing |-> $past(in_loop || acq_counting))
   `JD_FSM_ASSERT(a_gain_lose, !(events_o.lock_gained && events_o.lock_lost))
 
-  // Second loss in an acquisition after a holdover
-  `JD_FSM_ASSERT(a_loss_sets_flag, events_o.ref_loss |-> ref_lost_o && holdover_o)
+  // Missing intervals in acquisition
+  logic acq_edge;
+  assign acq_edge = !in_loop && cur.state != SERVO_OFF && cur.state != SERVO_STEP;
+
+  `JD_FSM_ASSERT(a_acq_missing, $past(active_i && end_i && acq_counting) |-> events_o.missing)
+  `JD_FSM_ASSERT(a_acq_first_present, $past(active_i && end_i && cur.state == SERVO_ACQ_FIRST)
+                                      |-> !events_o.missing)
+  `JD_FSM_ASSERT(a_active_clears_count, cur.state == SERVO_ACQ_WAIT && $past
+                                        (cur.state == SERVO_OFF) |-> cur.miss_run == '0)
+  `JD_FSM_ASSERT(a_acq_edge_clears_count, $past(active_i && err_i.valid && acq_edge)
+                                          |-> cur.miss_run == '0)
+  `JD_FSM_ASSERT(a_step_count_zero, cur.state == SERVO_STEP |-> cur.miss_run == '0)
+
+  // Reference loss from any counting state. A timestamp that arrives with the interval end of the
+  // loss returns the reference in the same cycle, so REF_LOST may not rise then.
+  `JD_FSM_ASSERT(a_loss_sets_flag,
+                 events_o.ref_loss |-> holdover_o && (ref_lost_o || events_o.ref_return))
   `JD_FSM_ASSERT(a_acq_loss_held, events_o.ref_loss && !$past(in_loop) |-> $past(acq_counting))
   `JD_FSM_ASSERT(a_acq_loss_raised, $past(active_i && end_i && acq_counting && !err_i.valid)
                                     && $past(miss_next >= loss_need) |-> ref_lost_o)
