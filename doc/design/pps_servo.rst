@@ -78,6 +78,6 @@ State machine
 
 ``jd_servo_fsm`` handles an interval end before a timestamp in the same cycle, which makes the rule that a timestamp arriving with an interval end belongs to the next interval fall out of the order of two blocks of code. The interval end is detected from ``ref_phase_ns_i`` crossing H and delayed by three cycles so that it meets the timestamps at the same stage. The wait after the step is a counter from the step command, compared with 3·64 + 3 cycles.
 
-The state and the outputs that the state machine builds are held in one ``servo_fsm_t`` value. Two functions on that value carry the work shared between states: taking the first edge of an interval in TRACK and LOCKED (doubled test, seen mark, missing count cleared, phase error taken, reacquisition when out of range), and counting a missing interval with the entry into holdover. The second is also called at the interval ends of ACQ_WAIT and ACQ_SECOND while HOLDOVER is set, which raises the loss again when a returned reference is lost before its acquisition pair is complete.
+The state and the outputs that the state machine builds are held in one ``servo_fsm_t`` value. Two functions on that value carry the work shared between states: taking the first edge of an interval in TRACK and LOCKED (doubled test, seen mark, missing count cleared, phase error taken, reacquisition when out of range), and counting a missing interval with the entry into holdover. The second is also called at every interval end of ACQ_WAIT and ACQ_SECOND, whatever HOLDOVER is, so a reference that is dead from the start, or lost after an out-of-range timestamp or a short return, reaches holdover the same way. The count is cleared on the move from OFF to ACQ_WAIT and by every used timestamp. A loss in acquisition meets no operation in flight, because a frequency correction is followed by STEP and an out-of-range timestamp makes no loop update, and a loss at the first interval end after activation comes at least one cycle after the seed, which has already loaded the average that the holdover reads.
 
-Assertions check that a step is only commanded on the move from ACQ_SECOND to STEP, that STEP never commands a second step, that no step is commanded while LOCKED, that the flags match the state, that missing intervals are only counted in TRACK and LOCKED or in an acquisition after a holdover, that a loss in acquisition happens only after a holdover and always sets REF_LOST when the count is reached, and that the average stays within the DAC range. In ``jd_servo_word`` they check that the two product requests never meet, that a product is ready when the pipeline takes it, that the integrator holds when the anti-windup test applies, and that the test never holds a frequency correction.
+Assertions check that a step is only commanded on the move from ACQ_SECOND to STEP, that STEP never commands a second step, that no step is commanded while LOCKED, that the flags match the state, that missing intervals are only counted in TRACK, LOCKED, ACQ_WAIT and ACQ_SECOND and always at an interval end of ACQ_WAIT and ACQ_SECOND, never at one of ACQ_FIRST, that the count is 0 after activation, after every timestamp used in acquisition or holdover and throughout STEP, that a loss in acquisition always sets REF_LOST when the count is reached (unless a timestamp in the same cycle returns the reference), and that the average stays within the DAC range. In ``jd_servo_word`` they check that the two product requests never meet, that a product is ready when the pipeline takes it, that the integrator holds when the anti-windup test applies, and that the test never holds a frequency correction.

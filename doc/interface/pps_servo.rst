@@ -112,7 +112,7 @@ In the acquisition states HOLDOVER (h) stays as it was on entry: it is 1 when th
 Acquisition
 ~~~~~~~~~~~
 
-When the loop becomes active the servo enters ACQ_WAIT. The integrator I and the average are both set to D·2^16, where D is the word of the last DAC frame started (0x80000 if none since reset), so the loop starts from the word the DAC holds. At each interval end ACQ_FIRST moves to ACQ_SECOND, and ACQ_SECOND moves back to ACQ_WAIT, because the pair must come from consecutive intervals. In ACQ_FIRST a later timestamp of the same interval replaces the first edge, which keeps the pair one interval apart when the edges arrive close to an interval end.
+When the loop becomes active the servo enters ACQ_WAIT. The integrator I and the average are both set to D·2^16, where D is the word of the last DAC frame started (0x80000 if none since reset), so the loop starts from the word the DAC holds. At each interval end ACQ_FIRST moves to ACQ_SECOND, and ACQ_SECOND moves back to ACQ_WAIT, because the pair must come from consecutive intervals. An interval end in ACQ_WAIT or ACQ_SECOND is counted as a missing interval (see `Missing intervals and holdover`_). In ACQ_FIRST a later timestamp of the same interval replaces the first edge, which keeps the pair one interval apart when the edges arrive close to an interval end.
 
 When the second edge is used, with E16_1 and E16_2 from the first and second edge:
 
@@ -171,11 +171,13 @@ Once locked, a timestamp outside the window is counted as outside and ignored, a
 Missing intervals and holdover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In TRACK and LOCKED an interval with no used timestamp is counted as missing at its end. The servo counts consecutive missing intervals, and any used timestamp sets the count to 0. A missing interval does not drop the lock. When the count reaches max(LOSS_COUNT, 1) the servo enters HOLDOVER: I is set to avg, the word floor(avg / 2^16) is sent to the DAC, and the reference-loss event is raised. LOCKED falls if it was set.
+The servo counts consecutive missing intervals in TRACK, LOCKED and the three acquisition states, whatever HOLDOVER is. In TRACK and LOCKED an interval with no used timestamp is counted as missing at its end. An interval that ends in ACQ_WAIT or ACQ_SECOND has had no used timestamp, so it is also counted as missing. An interval that ends in ACQ_FIRST has had its first edge and is not missing. Each missing interval raises the missing event. The count is set to 0 when the loop becomes active and by every used timestamp. STEP and HOLDOVER count nothing. STEP is entered with a used timestamp, so the count is 0 when the interval end that leaves STEP starts the first counted interval. A missing interval does not drop the lock.
 
-In HOLDOVER the interval ends are not counted. The first timestamp of any interval is taken as the return of the reference: REF_LOST clears, the ref_return event is raised, the count of missing intervals is set to 0 and the servo reacquires from ACQ_FIRST with that timestamp as the first edge. The acquisition starts from I = avg, makes its own frequency correction and step, and clears HOLDOVER at the frequency correction.
+When the count reaches max(LOSS_COUNT, 1) in any of these states, the servo enters HOLDOVER: I is set to avg, the word floor(avg / 2^16) is sent to the DAC, REF_LOST is set and the reference-loss event is raised, so CNT_REF_LOSS counts it and IRQ REF_LOSS is set. LOCKED falls if it was set. This holds whether or not the loop has locked before. With no reference at all, REF_LOST is therefore set at the max(LOSS_COUNT, 1)-th interval end handled in ACQ_WAIT (see Latency), and the first of them counts even when the loop became active late in its interval. Note that a timestamp arriving in the cycle of the interval end that reaches the count belongs to the next interval and is taken in HOLDOVER as a return, so ref_loss and ref_return pulse in the same cycle and REF_LOST stays 0.
 
-While HOLDOVER is set in ACQ_WAIT, ACQ_FIRST and ACQ_SECOND, the servo counts missing intervals as it does in TRACK. An interval that ends in ACQ_WAIT or ACQ_SECOND has had no used timestamp, so it is counted as missing and the missing event is raised. An interval that ends in ACQ_FIRST has had its first edge and is not missing. Every used timestamp sets the count to 0. When the count reaches max(LOSS_COUNT, 1), the reference is lost a second time and the servo enters HOLDOVER exactly as from TRACK: I is set to avg, the word floor(avg / 2^16) is sent to the DAC, REF_LOST is set and the reference-loss event is raised, so CNT_REF_LOSS counts it and IRQ REF_LOSS is set. The same happens after every further return that fails. An acquisition with HOLDOVER at 0 (after the loop is turned on, or after an out-of-range timestamp) counts no missing intervals, and a pair that fails there leaves the servo waiting in ACQ_WAIT.
+The word sent on entry to HOLDOVER is the averaged word, and what the average holds depends on how far the loop got. When the loop becomes active, avg is set to D·2^16, and a frequency correction sets it to W·2^16. A loss before the first frequency correction of a cold start therefore sends D again, the word the loop started from, and the VCXO keeps the frequency it had. A loss after a frequency correction and before any loop update sends the corrected word W. After loop updates the word is their average, as in TRACK, which also holds in an acquisition started by an out-of-range timestamp.
+
+In HOLDOVER the interval ends are not counted. The first timestamp of any interval is taken as the return of the reference: REF_LOST clears, the ref_return event is raised, the count of missing intervals is set to 0 and the servo reacquires from ACQ_FIRST with that timestamp as the first edge. The acquisition starts from I = avg, makes its own frequency correction and step, and clears HOLDOVER at the frequency correction. A reference that returns for one edge and is lost again before its acquisition pair is complete is counted as above and enters HOLDOVER again with the same averaged word. The same happens after every further return that fails.
 
 Turning the loop off and on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -190,7 +192,7 @@ Event          Raised when
 =============  ============================================================================================================
 glitch         The front end rejects a pulse shorter than GLITCH_MIN, in any state
 doubled        A timestamp is doubled in TRACK or LOCKED
-missing        An interval ends with no used timestamp in TRACK or LOCKED, or in ACQ_WAIT or ACQ_SECOND with HOLDOVER set
+missing        An interval ends with no used timestamp in TRACK or LOCKED, or in ACQ_WAIT or ACQ_SECOND
 outside        A timestamp is outside the window in LOCKED
 ref_loss       The servo enters HOLDOVER, from TRACK, LOCKED or an acquisition state
 lock_gained    LOCKED rises
