@@ -52,8 +52,8 @@ module jd_servo_fsm (
   assign loss_need = (loss_count_i == '0) ? 9'd1 : {1'b0, loss_count_i};
   assign miss_next = {1'b0, cur.miss_run} + 9'd1;
 
-  // Count missing intervals in the loop and in acquisition, whatever HOLDOVER is. An interval
-  // that ends in ACQ_FIRST has had its first edge.
+  // States that count missing intervals, whatever HOLDOVER is. An interval that ends in
+  // ACQ_FIRST has had its first edge.
   assign in_loop = cur.state == SERVO_TRACK || cur.state == SERVO_LOCKED;
   assign acq_counting = cur.state == SERVO_ACQ_WAIT || cur.state == SERVO_ACQ_SECOND;
 
@@ -246,7 +246,7 @@ module jd_servo_fsm (
 
   // Missing intervals in acquisition
   logic acq_edge;
-  assign acq_edge = !in_loop && cur.state != SERVO_OFF && cur.state != SERVO_STEP;
+  assign acq_edge = acq_counting || cur.state == SERVO_ACQ_FIRST || cur.state == SERVO_HOLDOVER;
 
   `JD_FSM_ASSERT(a_acq_missing, $past(active_i && end_i && acq_counting) |-> events_o.missing)
   `JD_FSM_ASSERT(a_acq_first_present, $past(active_i && end_i && cur.state == SERVO_ACQ_FIRST)
