@@ -175,7 +175,7 @@ The servo counts consecutive missing intervals in TRACK, LOCKED and the three ac
 
 When the count reaches max(LOSS_COUNT, 1) in any of these states, the servo enters HOLDOVER: I is set to avg, the word floor(avg / 2^16) is sent to the DAC, REF_LOST is set and the reference-loss event is raised, so CNT_REF_LOSS counts it and IRQ REF_LOSS is set. LOCKED falls if it was set. This holds whether or not the loop has locked before. With no reference at all, REF_LOST is therefore set at the max(LOSS_COUNT, 1)-th interval end handled in ACQ_WAIT (see Latency), and the first of them counts even when the loop became active late in its interval. Note that a timestamp arriving in the cycle of the interval end that reaches the count belongs to the next interval and is taken in HOLDOVER as a return, so ref_loss and ref_return pulse in the same cycle and REF_LOST stays 0.
 
-The word sent on entry to HOLDOVER is the averaged word, and what the average holds depends on how far the loop got. When the loop becomes active, avg is set to D·2^16, and a frequency correction sets it to W·2^16. A loss before the first frequency correction of a cold start therefore sends D again, the word the loop started from, and the VCXO keeps the frequency it had. A loss after a frequency correction and before any loop update sends the corrected word W. After loop updates the word is their average, as in TRACK, which also holds in an acquisition started by an out-of-range timestamp.
+The word sent on entry to HOLDOVER is the averaged word, and what the average holds depends on how far the loop got. When the loop becomes active, avg is set to D·2^16, and a frequency correction sets it to W·2^16. A loss before the first frequency correction of a cold start therefore sends D again, the word the loop started from, so the DAC word does not change. A loss after a frequency correction and before any loop update sends the corrected word W. After loop updates the word is their average, as in TRACK, which also holds in an acquisition started by an out-of-range timestamp.
 
 In HOLDOVER the interval ends are not counted. The first timestamp of any interval is taken as the return of the reference: REF_LOST clears, the ref_return event is raised, the count of missing intervals is set to 0 and the servo reacquires from ACQ_FIRST with that timestamp as the first edge. The acquisition starts from I = avg, makes its own frequency correction and step, and clears HOLDOVER at the frequency correction. A reference that returns for one edge and is lost again before its acquisition pair is complete is counted as above and enters HOLDOVER again with the same averaged word. The same happens after every further return that fails.
 
