@@ -173,7 +173,7 @@ Missing intervals and holdover
 
 The servo counts consecutive missing intervals in TRACK, LOCKED and the three acquisition states, whatever HOLDOVER is. In TRACK and LOCKED an interval with no used timestamp is counted as missing at its end. An interval that ends in ACQ_WAIT or ACQ_SECOND has had no used timestamp, so it is also counted as missing. An interval that ends in ACQ_FIRST has had its first edge and is not missing. Each missing interval raises the missing event. The count is set to 0 when the loop becomes active and by every used timestamp. STEP and HOLDOVER count nothing. STEP is entered with a used timestamp, so the count is 0 when the interval end that leaves STEP starts the first counted interval. A missing interval does not drop the lock.
 
-When the count reaches max(LOSS_COUNT, 1) in any of these states, the servo enters HOLDOVER: I is set to avg, the word floor(avg / 2^16) is sent to the DAC, REF_LOST is set and the reference-loss event is raised, so CNT_REF_LOSS counts it and IRQ REF_LOSS is set. LOCKED falls if it was set. This holds whether or not the loop has locked before. With no reference at all, REF_LOST is therefore set at the max(LOSS_COUNT, 1)-th interval end handled in ACQ_WAIT (see Latency), and the first of them counts even when the loop became active late in its interval. Note that a timestamp arriving in the cycle of the interval end that reaches the count belongs to the next interval and is taken in HOLDOVER as a return, so ref_loss and ref_return pulse in the same cycle and REF_LOST stays 0.
+When the count reaches max(LOSS_COUNT, 1) in any of these states, the servo enters HOLDOVER: I is set to avg, the word floor(avg / 2^16) is sent to the DAC, REF_LOST is set and the reference-loss event is raised, so CNT_REF_LOSS counts it and IRQ REF_LOSS is set. LOCKED falls if it was set. This holds whether or not the loop has locked before. With no reference at all, REF_LOST is therefore set at the max(LOSS_COUNT, 1)-th interval end handled in ACQ_WAIT (see Latency), and the first of them counts even when the loop became active late in its interval. This also happens with a working reference: when the loop becomes active after the edge of an interval and before its end, that interval end is counted as missing, and with LOSS_COUNT at 0 or 1 it alone enters HOLDOVER. Keep LOSS_COUNT at 2 or more to avoid a loss at every such start. Note that a timestamp arriving in the cycle of the interval end that reaches the count belongs to the next interval and is taken in HOLDOVER as a return, so ref_loss and ref_return pulse in the same cycle and REF_LOST stays 0.
 
 The word sent on entry to HOLDOVER is the averaged word, and what the average holds depends on how far the loop got. When the loop becomes active, avg is set to D·2^16, and a frequency correction sets it to W·2^16. A loss before the first frequency correction of a cold start therefore sends D again, the word the loop started from, so the DAC word does not change. A loss after a frequency correction and before any loop update sends the corrected word W. After loop updates the word is their average, as in TRACK, which also holds in an acquisition started by an out-of-range timestamp.
 
