@@ -63,6 +63,11 @@ class jd_servo_model;
   int unsigned last_dac;
   bit anti_windup;
 
+  // Last interval end and timestamp seen, for the ones that the loop takes just after it becomes active
+  longint last_end;
+  longint last_ts_cycle;
+  tu_t last_ts;
+
   // DAC frames: requests in cycle order, the word waiting for the DAC and the first free cycle
   value_t dac_requests[$];
   bit dac_waiting;
@@ -92,6 +97,8 @@ class jd_servo_model;
     holdover = 0;
     ref_lost = 0;
     next_end = -1;
+    last_end = -1;
+    last_ts_cycle = -1;
     verbose = 0;
     anti_windup = 1;
     dac_waiting = 0;
@@ -193,13 +200,18 @@ class jd_servo_model;
   // Record the flags from a cycle on
   function void set_flags(longint cycle, bit new_locked, bit new_holdover, bit new_ref_lost);
     event_t ev;
+    string previous = $sformatf("%0d%0d%0d", locked, holdover, ref_lost);
     if (new_locked && !locked) raise(cycle, "lock_gained");
     if (!new_locked && locked) raise(cycle, "lock_lost");
-    if (new_locked != locked || new_holdover != holdover || new_ref_lost != ref_lost) begin
-      ev.cycle = cycle;
-      ev.name = $sformatf("%0d%0d%0d", new_locked, new_holdover, new_ref_lost);
-      flags.push_back(ev);
+
+    // Two changes in one cycle show as the last one only
+    if (flags.size() > 0 && flags[flags.size()-1].cycle == cycle) begin
+      void'(flags.pop_back());
+      previous = flags.size() > 0 ? flags[flags.size()-1].name : "000";
     end
+    ev.cycle = cycle;
+    ev.name = $sformatf("%0d%0d%0d", new_locked, new_holdover, new_ref_lost);
+    if (ev.name != previous) flags.push_back(ev);
     locked = new_locked;
     holdover = new_holdover;
     ref_lost = new_ref_lost;
@@ -277,6 +289,11 @@ class jd_servo_model;
     used = 0;
     state = ACQ_WAIT;
     note(cycle, $sformatf("active from DAC word 0x%05h", last_dac));
+
+    // Take an interval end or a timestamp of the two cycles before, because each is handled three cycles later
+    if (last_end >= cycle - 2 && !(last_ts_cycle >= cycle - 2 && last_ts_cycle < last_end)) interval_end(last_end);
+    if (last_ts_cycle >= cycle - 2) timestamp(last_ts_cycle, last_ts);
+    if (last_end >= cycle - 2 && last_ts_cycle >= cycle - 2 && last_ts_cycle < last_end) interval_end(last_end);
   endfunction
 
   function void deactivate(longint cycle);
@@ -305,14 +322,15 @@ class jd_servo_model;
 
   // Interval end in cycle e
   function void interval_end(longint e);
+    last_end = e;
     next_end = find_end(e);
     case (state)
       ACQ_FIRST: state = ACQ_SECOND;
       ACQ_SECOND: begin
         state = ACQ_WAIT;
-        if (holdover) count_missing(e);
+        count_missing(e);
       end
-      ACQ_WAIT: if (holdover) count_missing(e);
+      ACQ_WAIT: count_missing(e);
       STEP: begin
         if (e >= step_cycle + 192) begin
           state = TRACK;
@@ -359,6 +377,8 @@ class jd_servo_model;
     longint win = longint'(regs.accept_win) * 65536;
     bit under = (e16 > -thresh) && (e16 < thresh);
     bit in_window = (e16 >= -win) && (e16 <= win);
+    last_ts_cycle = t;
+    last_ts = ts;
     case (state)
       OFF, STEP: ;
       ACQ_WAIT, ACQ_FIRST: begin
