@@ -162,3 +162,32 @@ servo_windup_ARGS := +test=windup +seed=71 +ref_interval=100000 +offset=max +max
 RUNS += servo_second_loss
 servo_second_loss_BUILD := servo
 servo_second_loss_ARGS := +test=second_loss +seed=72 +ref_interval=100000 +max_cycles=6000000
+
+# Reference loss in the acquisition states: no reference from loop on, a loss after the first edge, and a loss
+# from TRACK before lock
+RUNS += servo_cold_loss
+servo_cold_loss_BUILD := servo
+servo_cold_loss_ARGS := +test=cold_loss +seed=73 +ref_interval=100000 +max_cycles=3000000
+
+RUNS += servo_first_loss
+servo_first_loss_BUILD := servo
+servo_first_loss_ARGS := +test=first_loss +seed=74 +ref_interval=100000 +max_cycles=3000000
+
+RUNS += servo_track_loss
+servo_track_loss_BUILD := servo
+servo_track_loss_ARGS := +test=track_loss +seed=75 +ref_interval=100000 +max_cycles=3500000
+
+# The loop switched off after the first acquisition edge and during the step
+RUNS += servo_off_acquiring
+servo_off_acquiring_BUILD := servo
+servo_off_acquiring_ARGS := +test=off_acquiring +seed=76 +ref_interval=100000 +max_cycles=4000000
+
+# An edge out of range while locked, with a window of 40 us so that it is used
+RUNS += servo_locked_range
+servo_locked_range_BUILD := servo
+servo_locked_range_ARGS := +test=locked_range +seed=77 +ref_interval=100000 +accept_win=40000 +max_cycles=5000000
+
+# Top level: loop on with no reference for five intervals, then lock at 100 us
+RUNS += servo_top_cold_loss
+servo_top_cold_loss_BUILD := top
+servo_top_cold_loss_ARGS := +seed=58 +test=servo_lock +cold_loss +ref_interval=100000 +max_cycles=3000000

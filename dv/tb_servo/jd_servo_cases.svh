@@ -98,7 +98,7 @@
         plant.ref_pps.skip[k] = 1;
         $display("[%0d] dropping reference edge %0d while tracking", bus.cycle, k);
         wait_edge(k + 2);
-        expect_events("missing", 1);
+        expect_missing(1);
         check(lock_cycles.size() == 0, "locked with LOCK_THRESH 0");
         return;
       end
@@ -111,7 +111,7 @@
       plant.ref_pps.skip[k] = 1;
       $display("[%0d] dropping reference edge %0d with LOSS_COUNT %0d", bus.cycle, k, bus.servo_regs.loss_count);
       wait_edge(k + 1);
-      expect_events("missing", 1);
+      expect_missing(1);
       expect_events("ref_loss", bus.servo_regs.loss_count <= 1 ? 1 : 0);
       if (bus.servo_regs.loss_count <= 1) begin
         wait_lock(2, 30, ok);
@@ -467,7 +467,7 @@
       wait_edge(k + 8);
       expect_events("ref_loss", 2);
       expect_events("ref_return", 2);
-      expect_events("missing", 6);
+      expect_missing(6);
       loss_flags = 0;
       foreach (seen_flags[i]) if (seen_flags[i].name == "011") loss_flags++;
       check(loss_flags == 2, $sformatf("REF_LOST with HOLDOVER set %0d times, expected twice", loss_flags));

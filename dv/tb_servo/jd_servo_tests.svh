@@ -196,9 +196,9 @@
       check(peak_ps < 500.0, $sformatf("time error %0.1f ps peak, target below 500", peak_ps));
       check(unlock_cycles.size() == 0, $sformatf("lock lost %0d times", unlock_cycles.size()));
       check(servo_steps.size() == 1, $sformatf("%0d servo steps, expected one", servo_steps.size()));
-      check(events("missing") == 0 && events("doubled") == 0 && events("outside") == 0,
-            $sformatf("missing %0d, doubled %0d, outside %0d with a clean reference", events("missing"),
-                      events("doubled"), events("outside")));
+      expect_missing(0);
+      expect_events("doubled", 0);
+      expect_events("outside", 0);
     endtask
 
     // Reset, start the loop and wait for lock
@@ -236,6 +236,14 @@
       check(events(name) == expected, $sformatf("%0d %s events, expected %0d", events(name), name, expected));
     endtask
 
+    // Missing intervals from the first acquisition step on, because the first acquisition can count one before
+    // its first edge
+    task expect_missing(int expected);
+      longint from = servo_step_cycles.size() > 0 ? servo_step_cycles[0] : 0;
+      int count = events_from("missing", from);
+      check(count == expected, $sformatf("%0d missing intervals after the first step, expected %0d", count, expected));
+    endtask
+
     // Missing reference edges, one alone and two in a row, below LOSS_COUNT
     task test_missing();
       bit ok;
@@ -249,7 +257,7 @@
       plant.ref_pps.skip[k+6] = 1;
       $display("[%0d] dropping reference edges %0d, %0d and %0d", bus.cycle, k, k + 5, k + 6);
       wait_edge(k + 8);
-      expect_events("missing", 3);
+      expect_missing(3);
       expect_events("ref_loss", 0);
       check(unlock_cycles.size() == 0, "lock lost on a missing edge");
       check(bus.servo_status.locked, "not locked after the missing edges");
@@ -277,7 +285,7 @@
       wait_lock(2, 30, ok);
       expect_events("doubled", 2);
       expect_events("outside", 1);
-      expect_events("missing", 0);
+      expect_missing(0);
       check(unlock_cycles.size() == 1, $sformatf("lock lost %0d times, expected once at the late edge",
                                                  unlock_cycles.size()));
     endtask
@@ -296,7 +304,7 @@
       $display("[%0d] glitch after edge %0d, edge %0d replaced by a glitch", bus.cycle, k, k + 3);
       wait_edge(k + 5);
       expect_events("glitch", 2);
-      expect_events("missing", 1);
+      expect_missing(1);
       check(unlock_cycles.size() == 0, "lock lost on a glitch");
     endtask
 
@@ -313,7 +321,7 @@
       $display("[%0d] edge %0d 300 ns late, edge %0d 300 ns early", bus.cycle, k, k + 3);
       wait_edge(k + 5);
       expect_events("outside", 2);
-      expect_events("missing", 2);
+      expect_missing(2);
       expect_events("doubled", 0);
       check(unlock_cycles.size() == 0, "lock lost on an edge outside the window");
     endtask
@@ -369,7 +377,7 @@
       return_cycle = bus.cycle;
       wait_lock(2, 30, ok);
       expect_events("ref_return", 1);
-      expect_events("missing", 3);
+      expect_missing(3);
       if (ok) begin
         real relock = real'(lock_cycles[1] - return_cycle) * 1.875 / real'(ref_interval_ns);
         $display("RESULT relock %0.2f intervals after the reference returned (target 30)", relock);
@@ -688,6 +696,11 @@
         "whole_second": test_whole_second();
         "windup": test_windup();
         "second_loss": test_second_loss();
+        "cold_loss": test_cold_loss();
+        "first_loss": test_first_loss();
+        "track_loss": test_track_loss();
+        "off_acquiring": test_off_acquiring();
+        "locked_range": test_locked_range();
         default: check(0, {"unknown test ", name});
       endcase
     endtask

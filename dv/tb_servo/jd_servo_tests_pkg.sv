@@ -60,5 +60,6 @@ package jd_servo_tests_pkg;
 `include "jd_servo_tasks.svh"
 `include "jd_servo_tests.svh"
 `include "jd_servo_cases.svh"
+`include "jd_servo_acq_cases.svh"
   endclass
 endpackage

@@ -10,11 +10,29 @@
     localparam logic [11:0] RegServoShift = 12'h140;
     localparam logic [11:0] RegServoFreq = 12'h144;
     localparam int unsigned StatusLocked = 4;
+    localparam int unsigned StatusHoldover = 5;
+    localparam int unsigned StatusRefLost = 6;
     localparam int unsigned IrqLockGained = 20;
+
+    // Servo interrupt bits
+    localparam int unsigned IrqRefLoss = 15;
+    localparam int unsigned IrqGlitch = 16;
+    localparam int unsigned IrqDoubled = 17;
+    localparam int unsigned IrqMissing = 18;
+    localparam int unsigned IrqOutside = 19;
+    localparam int unsigned IrqLockLost = 21;
+    localparam int unsigned IrqTsNew = 24;
+    localparam int unsigned IrqRefReturn = 25;
 
     jd_servo_model servo;
     int servo_edge;
     longint servo_steps_seen;
+
+    // Front end over the plant's finished pulses: accepted edges with their arrival, and the next pulse to take
+    longint front_bins[$];
+    longint front_arrivals[$];
+    int front_next;
+    longint front_free_word;
 
     // Closed-loop timing plant, which drives the reference port whenever it exists
     jd_servo_plant plant;
@@ -74,9 +92,8 @@
       reg_write(RegGlitchMin, 32'(regs.glitch_min));
     endtask
 
-    // Pin bin of reference edge k, or -1 while it has not reached the pin
+    // Pin bin of edge k of the bench's reference source, or -1 while it is off
     function longint servo_edge_bin(int k);
-      if (plant != null) return k < plant.ref_pps.edge_bins.size() ? plant.ref_pps.edge_bins[k] : -1;
       if (!env.pps_ref.enabled) return -1;
       return longint'($ceil(env.pps_ref.first_edge + real'(k) * env.pps_ref.interval_bins));
     endfunction
@@ -117,16 +134,52 @@
       return (plant.vcxo.true_at(real'(8 * cycle)) - plant_phase_ns) / real'(ref_interval_ns);
     endfunction
 
+    // Take the plant's finished pulses through the glitch filter: an accepted pulse gives a timestamp, a short
+    // one a glitch event. A pulse that starts in the front end's dead time is not predicted and fails the run.
+    function void plant_front(longint upto);
+      longint width = servo.regs.glitch_min > 0 ? longint'(servo.regs.glitch_min) : 1;
+      while (front_next < plant.ref_pps.done_high.size()) begin
+        longint high = plant.ref_pps.done_high[front_next];
+        longint low = plant.ref_pps.done_low[front_next];
+        longint port = high + longint'(des_latency);
+        longint c = port >>> 3;
+        longint e = (low + longint'(des_latency)) >>> 3;
+        front_next++;
+        check(c >= front_free_word, $sformatf("reference pulse at pin bin %0d starts in the front end's dead time", high));
+        if (low - high < width) begin
+          servo.raise(e + 2, "glitch");
+          front_free_word = (c + 8 > e + 2) ? c + 8 : e + 2;
+        end else begin
+          longint q = (port + width - 1) >>> 3;
+          front_bins.push_back(high);
+          front_arrivals.push_back((c + 9 > q + 3) ? c + 9 : q + 3);
+          front_free_word = (c + 8 > q + 2) ? c + 8 : q + 2;
+        end
+        if (front_free_word <= e) front_free_word = e + 1;
+      end
+
+      // A pulse still high must not have a timestamp due yet
+      if (plant.ref_pps.head_valid && ((plant.ref_pps.first_high + longint'(des_latency)) >>> 3) + 9 <= upto)
+        check(0, $sformatf("reference pulse at pin bin %0d not finished at its arrival", plant.ref_pps.first_high));
+    endfunction
+
     // Run the model over every edge and interval end up to a cycle, in cycle order
     function void servo_predict(longint upto);
+      if (plant != null) plant_front(upto);
       forever begin
-        longint bin = servo_edge_bin(servo_edge);
-        longint port = bin + longint'(des_latency);
-        longint c = port >>> 3;
-        longint arrival = bin < 0 ? -1 : c + 9;
+        longint bin;
+        longint arrival;
+        if (plant != null) begin
+          bin = servo_edge < front_bins.size() ? front_bins[servo_edge] : -1;
+          arrival = bin < 0 ? -1 : front_arrivals[servo_edge];
+        end else begin
+          bin = servo_edge_bin(servo_edge);
+          arrival = bin < 0 ? -1 : ((bin + longint'(des_latency)) >>> 3) + 9;
+        end
         if (servo.next_end >= 0 && servo.next_end <= upto && (arrival < 0 || servo.next_end <= arrival)) begin
           servo.interval_end(servo.next_end);
         end else if (arrival >= 0 && arrival <= upto) begin
+          longint c = (bin + longint'(des_latency)) >>> 3;
           servo.timestamp(arrival, servo.time_at(c) + jd_servo_model::tu_t'(bin - 8 * c) * (servo.addend >>> 3));
           servo_edge++;
 
@@ -290,6 +343,8 @@
       bit with_loss = $test$plusargs("servo_loss");
       bit whole_steps = $test$plusargs("whole_steps");
       bit fullscale = $test$plusargs("fullscale");
+      bit cold_loss = $test$plusargs("cold_loss");
+      bit saw_ref_lost = 0;
       jd_pulse_cfg cfg = base_cfg();
       servo_regs_t regs;
       longint t0_sec, t0_ns;
@@ -336,11 +391,19 @@
       servo.configure(regs, ref_interval_ns, jd_servo_model::tu_t'(64'h1_E000_0000));
       servo.calibrate(longint'(cycle_ref), jd_servo_model::tu_t'(time_ref));
       reg_write(RegServoCtrl, 32'h1);
+      servo_predict(longint'(env.apb.done_cycle) - 1);
       servo.activate(longint'(env.apb.done_cycle));
       first_edge_cycle = env.cycle + 2000;
       plant_start(real'(8 * first_edge_cycle) + 0.37);
       $display("[%0d] servo: loop on, first reference edge in cycle %0d, interval %0d ns", env.cycle,
                first_edge_cycle, ref_interval_ns);
+
+      // Start without a reference, which the loop must declare lost after LOSS_COUNT intervals
+      if (cold_loss) begin
+        plant.ref_pps.lost_from = 0;
+        plant.ref_pps.lost_to = int'(regs.loss_count) + 1;
+        $display("[%0d] servo: reference edges 0 to %0d dropped", env.cycle, plant.ref_pps.lost_to);
+      end
 
       // Wait for lock, at most 30 intervals after the first edge
       for (int i = 0; i < 31 && lock_cycle == 0; i++) begin
@@ -350,6 +413,7 @@
         servo_check_counters();
         reg_read(RegStatus, status);
         if (status[StatusLocked]) lock_cycle = env.cycle;
+        if (status[StatusHoldover] && status[StatusRefLost]) saw_ref_lost = 1;
         $display("[%0d] servo: %0d intervals, STATUS 0x%03h, %0d traces, DAC 0x%05h", env.cycle, i + 1, status,
                  env.sink.traces.size(), plant.vcxo.dac);
         $fflush();
@@ -364,6 +428,18 @@
               $sformatf("irq_o rose for LOCK_GAINED in cycle %0d, model locks in cycle %0d", irq_rise_cycle,
                         model_lock));
         check(lock_intervals <= 30.0, $sformatf("lock after %0.2f intervals, target 30", lock_intervals));
+      end
+
+      // The loss without a reference: flags, counter and the held word of the DAC before the first edge
+      if (cold_loss) begin
+        logic [31:0] losses;
+        reg_read(RegCntRefLoss, losses);
+        check(saw_ref_lost, "STATUS never showed HOLDOVER and REF_LOST before lock");
+        check(losses == 32'd1, $sformatf("CNT_REF_LOSS %0d before lock, expected 1", losses));
+        check(servo_events_before("ref_loss", longint'(env.cycle)) == 1, "the model loses the reference other than once");
+        check(plant.dac_words.size() > 0 && plant.dac_words[0] == 20'h80000,
+              $sformatf("first DAC frame 0x%05h, expected the held word 0x80000", plant.dac_words.size() > 0 ?
+                        plant.dac_words[0] : 20'h0));
       end
 
       // Step by -1 s and back by +1 s through CMD.STEP while locked. The steps keep the phase within the
@@ -485,20 +561,11 @@
         logic [31:0] irq_status;
         reg_read(RegIrqStatus, irq_status);
         check(irq_status[IrqLockGained], "LOCK_GAINED interrupt not set");
+        if (cold_loss) check(irq_status[IrqRefLoss], "REF_LOSS interrupt not set after the loss without a reference");
       end
       drain();
       foreach (servo.trace[i]) if (i < 40) $display("%s", servo.trace[i]);
     endtask
-
-    // Servo interrupt bits
-    localparam int unsigned IrqRefLoss = 15;
-    localparam int unsigned IrqGlitch = 16;
-    localparam int unsigned IrqDoubled = 17;
-    localparam int unsigned IrqMissing = 18;
-    localparam int unsigned IrqOutside = 19;
-    localparam int unsigned IrqLockLost = 21;
-    localparam int unsigned IrqTsNew = 24;
-    localparam int unsigned IrqRefReturn = 25;
 
     // Shift of the late edge, well outside the 100 ns acceptance window
     localparam real OutsideShiftBins = 2133.0;
