@@ -1455,14 +1455,22 @@
 
 `include "jd_tb_servo_tests.svh"
 
-    // Reference PPS faults drawn at random while the servo is locked, each counter against the fault list
+    // Wait until nominal edge k of the plant has passed the pin and the interval after it has ended
+    task plant_wait_edge(int k);
+      longint unsigned interval_cycles = longint'(real'(ref_interval_ns) / 1.875);
+      while (plant.vcxo.true_at(real'(8 * longint'(env.cycle))) < plant.ref_pps.nominal(k) + real'(ref_interval_ns) / 4.0)
+        servo_wait(2048);
+      servo_wait(interval_cycles);
+    endtask
+
+    // Reference PPS faults drawn at random while the servo is locked, on the closed-loop plant. Every counter is
+    // compared with the fault list and with the servo model, and every DAC frame with the model.
     task test_random_pps();
       jd_pulse_cfg cfg = base_cfg();
       jd_rand_pps_scenario scenario = new();
       servo_regs_t regs;
       longint t0_sec, t0_ns;
       longint unsigned interval_cycles = longint'(real'(ref_interval_ns) / 1.875);
-      real interval;
       logic [31:0] start_count[8];
       int unsigned expected[8];
       logic [31:0] value, status;
@@ -1478,12 +1486,18 @@
       servo_setup(regs);
       write_shadow(cfg);
       enable_and_arm(20000, t0_sec, t0_ns);
+
+      // Start the model and the loop with the plant's first reference edge a little later
+      servo = new();
+      servo.configure(regs, ref_interval_ns, jd_servo_model::tu_t'(64'h1_E000_0000));
+      servo.calibrate(longint'(cycle_ref), jd_servo_model::tu_t'(time_ref));
       reg_write(RegServoCtrl, 32'h1);
-      env.pps_ref.interval_bins = real'(ref_interval_ns) / 0.234375;
-      env.pps_ref.first_edge = real'(8 * (env.cycle + 2000)) + 0.37;
-      env.pps_ref.enabled = 1;
-      interval = env.pps_ref.interval_bins;
+      servo_predict(longint'(env.apb.done_cycle) - 1);
+      servo.activate(longint'(env.apb.done_cycle));
+      plant_start(real'(8 * (env.cycle + 2000)) + 0.37);
       wait_locked("first lock");
+      servo_predict(longint'(env.cycle));
+      servo_check_counters();
       if (!scenario.draw()) return;
       foreach (start_count[i]) reg_read(ServoCounterRegs[i], start_count[i]);
       foreach (expected[i]) expected[i] = 0;
@@ -1491,16 +1505,19 @@
       // Count in the order of ServoCounterRegs: ref_loss, glitch, doubled, missing, outside, gained, lost, return
       foreach (scenario.faults[f]) begin
         jd_rand_pps_fault fault = scenario.faults[f];
-        real next_edge;
-        wait_cycles(longint'(fault.gap) * interval_cycles);
-        next_edge = ref_next_edge(ref_position());
-        ref_wait_until(next_edge + 128.0);
-        $display("[%0d] servo: fault %0d, %s", env.cycle, f, fault.describe());
+        int k;
+        int last;
+        servo_wait(longint'(fault.gap) * interval_cycles);
+
+        // Change the first nominal edge that the plant has not drawn yet
+        k = plant.ref_pps.next_index + 1;
+        last = k;
+        $display("[%0d] servo: fault %0d at edge %0d, %s", env.cycle, f, k, fault.describe());
         case (fault.kind)
           jd_rand_pps_fault::PpsMissing, jd_rand_pps_fault::PpsLoss: begin
-            env.pps_ref.enabled = 0;
-            ref_wait_until(next_edge + real'(fault.lost) * interval + 1024.0);
-            env.pps_ref.enabled = 1;
+            last = k + int'(fault.lost) - 1;
+            plant.ref_pps.lost_from = k;
+            plant.ref_pps.lost_to = last;
             if (fault.lost < regs.loss_count) begin
               expected[3] += fault.lost;
             end else begin
@@ -1509,42 +1526,35 @@
               expected[5]++;
               expected[6]++;
               expected[7]++;
-              wait_locked("relock after a reference loss");
             end
           end
           jd_rand_pps_fault::PpsDoubled: begin
-            env.pps_ref.first_edge -= interval - real'(fault.doubled_offset);
-            ref_wait_until(next_edge + real'(fault.doubled_offset) + 1024.0);
-            env.pps_ref.first_edge += interval - real'(fault.doubled_offset);
+            plant.ref_pps.extra_after_ns[k] = real'(fault.doubled_offset) * jd_vcxo::BinNs;
+            plant.ref_pps.extra_width_ns[k] = PlantWidthNs;
             expected[2]++;
           end
+
+          // Half a bin short of the drawn width, so that the VCXO's offset cannot stretch it to GLITCH_MIN
           jd_rand_pps_fault::PpsGlitch: begin
-            env.pps_ref.width_bins = fault.glitch_width;
-            ref_wait_until(next_edge + interval + 1024.0);
-            env.pps_ref.width_bins = 64;
+            plant.ref_pps.width_at[k] = (real'(fault.glitch_width) - 0.5) * jd_vcxo::BinNs;
             expected[1]++;
             expected[3]++;
           end
           default: begin
-            real shift = real'(fault.outside_shift);
-            if (fault.outside_early) begin
-              env.pps_ref.first_edge -= shift;
-              ref_wait_until(next_edge + interval + 1024.0);
-              env.pps_ref.first_edge += shift;
-            end else begin
-              ref_wait_until(next_edge + 2.0 * shift + 128.0);
-              env.pps_ref.first_edge += shift;
-              ref_wait_until(next_edge + interval + shift + 1024.0);
-              env.pps_ref.first_edge -= shift;
-            end
+            real shift = real'(fault.outside_shift) * jd_vcxo::BinNs;
+            plant.ref_pps.move_ns[k] = fault.outside_early ? -shift : shift;
             expected[4]++;
             expected[3]++;
           end
         endcase
+        plant_wait_edge(last);
+        if (fault.kind == jd_rand_pps_fault::PpsLoss) wait_locked("relock after a reference loss");
+        servo_predict(longint'(env.cycle));
+        servo_check_counters();
       end
 
       // Let the last interval end, then compare every counter with the fault list
-      wait_cycles(2 * interval_cycles);
+      servo_wait(2 * interval_cycles);
       for (int i = 0; i < 8; i++) begin
         reg_read(ServoCounterRegs[i], value);
         $display("[%0d] servo counter %-11s rose by %0d, expected %0d", env.cycle, ServoCounterEvents[i],
@@ -1554,6 +1564,17 @@
       end
       reg_read(RegStatus, status);
       check(status[StatusLocked], "STATUS.LOCKED clear after the scenario");
+      servo_check_counters();
+
+      // Switch the loop off, which settles the model's DAC queue, and compare every DAC frame
+      reg_write(RegServoCtrl, 32'h0);
+      servo_predict(longint'(env.apb.done_cycle) - 1);
+      servo.deactivate(longint'(env.apb.done_cycle));
+      servo_wait(DacFrameWait);
+      servo_check_counters();
+      plant_check_dac();
+      $display("[%0d] servo: counters compared with the model %0d times, %0d reads skipped next to an event",
+               env.cycle, counter_checks, counter_races);
       drain();
     endtask
 
