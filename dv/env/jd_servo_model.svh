@@ -63,7 +63,9 @@ class jd_servo_model;
   int unsigned last_dac;
   bit anti_windup;
 
-  // Last interval end and timestamp seen, for the ones that the loop takes just after it becomes active
+  // Cycle in which the loop became active, and the last interval end and timestamp seen, for the ones that the
+  // loop takes just after it becomes active
+  longint active_from;
   longint last_end;
   longint last_ts_cycle;
   tu_t last_ts;
@@ -97,6 +99,7 @@ class jd_servo_model;
     holdover = 0;
     ref_lost = 0;
     next_end = -1;
+    active_from = -1;
     last_end = -1;
     last_ts_cycle = -1;
     verbose = 0;
@@ -288,6 +291,7 @@ class jd_servo_model;
     miss_run = 0;
     used = 0;
     state = ACQ_WAIT;
+    active_from = cycle;
     note(cycle, $sformatf("active from DAC word 0x%05h", last_dac));
 
     // Take an interval end or a timestamp of the two cycles before, because each is handled three cycles later
@@ -324,6 +328,7 @@ class jd_servo_model;
   function void interval_end(longint e);
     last_end = e;
     next_end = find_end(e);
+    if (e < active_from - 2) return;
     case (state)
       ACQ_FIRST: state = ACQ_SECOND;
       ACQ_SECOND: begin
@@ -379,6 +384,9 @@ class jd_servo_model;
     bit in_window = (e16 >= -win) && (e16 <= win);
     last_ts_cycle = t;
     last_ts = ts;
+
+    // A caller that feeds the model late can bring events from before the loop became active
+    if (t < active_from - 2) return;
     case (state)
       OFF, STEP: ;
       ACQ_WAIT, ACQ_FIRST: begin
