@@ -92,6 +92,7 @@ class jd_coverage;
       bins locked_to_acq_first = {50};
       bins track_to_holdover = {47};
       bins locked_to_holdover = {55};
+      bins acquiring_to_holdover = {15, 31};
       bins holdover_to_acq_first = {58};
       bins acquiring_to_off = {8, 16, 24, 32};
       bins tracking_to_off = {40, 48, 56};

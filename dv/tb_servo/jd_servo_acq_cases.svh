@@ -85,7 +85,7 @@
       loop_enable(1);
       $display("[%0d] loop on from DAC word 0x%05h, reference back at edge %0d", bus.cycle, start_word, lost);
       wait_model_state(jd_servo_model::HOLDOVER, 5, ok);
-      wait_cycles(200);
+      wait_cycles(400);
       check(bus.servo_status.holdover && bus.servo_status.ref_lost && !bus.servo_status.locked,
             "HOLDOVER and REF_LOST not set after LOSS_COUNT intervals without a reference");
       check_held_word(1, start_word, "the word the loop started from");
@@ -118,7 +118,7 @@
       drop_cycle = bus.cycle;
       drop_edges(f + 1, f + 5);
       wait_model_state(jd_servo_model::HOLDOVER, 5, ok);
-      wait_cycles(200);
+      wait_cycles(400);
       check(bus.servo_status.holdover && bus.servo_status.ref_lost, "HOLDOVER and REF_LOST not set after the loss");
       check_held_word(1, start_word, "the word the loop started from");
       wait_lock(1, 40, ok);

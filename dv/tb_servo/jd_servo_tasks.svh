@@ -211,6 +211,15 @@
 
     task finish_test();
       wait_cycles(4);
+
+      // Let a DAC frame in flight finish, so that the decoder holds every frame the model started
+      if (model_on) begin
+        model.resolve_dac(bus.cycle);
+        for (int i = 0; i < 4 && model.dac_free > bus.cycle; i++) begin
+          wait_cycles(model.dac_free - bus.cycle + 4);
+          model.resolve_dac(bus.cycle);
+        end
+      end
       if (model_on) begin
         @(negedge bus.clk);
         check(tai_to_tu(bus.time_now) == model.time_at(bus.cycle),
