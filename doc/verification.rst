@@ -110,6 +110,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - At the top level with the DAC pins fed back into the timing plant, from +2 and -2 ppm with random-walk drift at 1 ms: lock within 30 intervals, then output PPS minus reference PPS at the plant's pins below 150 ps RMS and 500 ps peak over 20 intervals, with traces flowing. Every trace's header flags, the servo counters after every interval and every DAC frame are compared with the servo model. ``top_servo_lock_max_long`` and ``top_servo_lock_min_long`` measure the same over 200 intervals and are run by name only (``make run-top_servo_lock_max_long``).
    * - ``servo_top_whole_second``
      - The same closed loop at 100 us with software steps of -1 s and then +1 s through CMD.STEP once locked. The -1 s step wraps the seconds below zero. STATUS.LOCKED must stay set, the TIME registers after each step must equal the servo model's time with the step applied at its cycle J (modulo 2^48 s), and every DAC frame, header flag and servo counter must match the servo model, which is told of each step.
+   * - ``servo_top_cold_loss``
+     - The same closed loop at 100 us, switched on with the first five reference edges missing: STATUS shows HOLDOVER and REF_LOST, CNT_REF_LOSS reads 1, IRQ REF_LOSS is set and the first DAC frame is the held word 0x80000, and the returned reference locks within 30 intervals of the first missing edge. The servo counters after every interval and every DAC frame are compared with the servo model.
    * - ``top_servo_fullscale``
      - The same closed loop at 100 us while the converters are driven with synthesized input near, at and past full scale, changing level every interval, with the unit assertions enabled and overrange reported in the trailers.
    * - ``step_busy_hold``, ``ref_step_edge``, ``step_catchup``, ``armed_latency``, ``launch_residual``
@@ -144,6 +146,12 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - A 15 ns reference phase jump at +2 ppm holds the DAC word at 0 for many intervals, then the loop relocks with an overshoot below the bound that the model predicts with conditional integration. The run also checks that the model's prediction without conditional integration exceeds that bound.
    * - ``servo_second_loss``
      - The reference returns for one edge and is lost again before the acquisition pair is complete: a second reference loss with REF_LOST and HOLDOVER, three missing intervals for each loss, and the relock.
+   * - ``servo_cold_loss``, ``servo_first_loss``, ``servo_track_loss``
+     - The reference lost in acquisition and in TRACK before lock: the loop switched on with no reference at all, the edges dropped after the first acquisition edge, and the edges dropped while tracking. Every interval that ends in ACQ_WAIT, ACQ_SECOND or TRACK without a used timestamp is missing, and at LOSS_COUNT of them REF_LOST and HOLDOVER are set and floor(avg / 2^16) is sent to the DAC, which in the first two runs is the word the loop started from. The reference then returns and the loop locks. Every event, flag change, DAC frame and step is compared with the servo model.
+   * - ``servo_off_acquiring``
+     - The loop switched off after the first acquisition edge and again in STEP while the frame of the frequency correction is on the pins: the flags stay clear, no further loop word is sent, the frame in flight is completed, and the next acquisition starts from that word and locks.
+   * - ``servo_locked_range``
+     - With ACCEPT_WIN at 40,000 ns, a reference jump of 35 us while locked gives an edge inside the window and out of range: PHASE_ERR reads 2^31 - 1, LOCKED falls, and the servo reacquires from ACQ_FIRST with a second step and locks again.
    * - ``loop_whole_step``, ``loop_write_rules``, ``loop_ref_loss_twice``
      - At the top level, with reference edges placed on the block's own interval boundaries: steps of +1 and -1 s while locked (LOCKED kept, PHASE_ERR 0, every DAC word unchanged, REF_TS seconds), a refused sub-second step, every timing rule of the register writes with the contents of WRITE_REFUSAL, and a second reference loss with CNT_REF_LOSS, IRQ REF_LOSS and the status flags.
    * - ``win_overlap_step``
@@ -165,7 +173,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``top_random_mem``
      - A memory profile drawn at every pulse boundary, with latency bursts beyond the specified latency and beyond the prefetch look-ahead and read and write error responses: every trace scoreboarded with each bin's streamer status taken from the written records, and CNT_RERR and CNT_BERR against the memory's error responses.
    * - ``top_random_pps``
-     - A drawn list of reference faults (missing, doubled, glitched, early or late outside the window, loss and return) with random gaps while the servo is locked at 100 us. Every servo counter must rise by the count that the fault list gives.
+     - A drawn list of reference faults (missing, doubled, glitched, early or late outside the window, loss and return) with random gaps while the servo is locked at 100 us, on the closed-loop timing plant of the lock runs. Every servo counter must rise by the count that the fault list gives, and the counters after each fault and every DAC frame must match the servo model. The testbench passes the plant's pulses through the glitch filter of the specification to feed the model, and fails on a pulse that starts in the front end's dead time, which it does not model.
 
 Constrained-random classes
 --------------------------

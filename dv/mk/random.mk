@@ -15,3 +15,8 @@ top_random_geom_ARGS := +seed=63 +test=random_geom +max_cycles=400000
 RUNS += top_random_mem
 top_random_mem_BUILD := top
 top_random_mem_ARGS := +seed=64 +test=random_mem +max_cycles=400000
+
+# A second seed, whose draw holds the missing edges and the glitch that seed 62 does not draw
+RUNS += top_random_pps_s65
+top_random_pps_s65_BUILD := top
+top_random_pps_s65_ARGS := +seed=65 +test=random_pps +ref_interval=100000 +max_cycles=8000000

@@ -1499,6 +1499,7 @@
       servo_predict(longint'(env.cycle));
       servo_check_counters();
       if (!scenario.draw()) return;
+      foreach (scenario.faults[f]) $display("[%0d] servo: fault %0d drawn, %s", env.cycle, f, scenario.faults[f].describe());
       foreach (start_count[i]) reg_read(ServoCounterRegs[i], start_count[i]);
       foreach (expected[i]) expected[i] = 0;
 
