@@ -110,6 +110,11 @@ RUNS += top_servo_fullscale
 top_servo_fullscale_BUILD := top
 top_servo_fullscale_ARGS := +seed=65 +test=servo_lock +fullscale +window=10 +ref_interval=100000 +max_cycles=3500000
 
+RUNS += top_servo_fullscale_phase
+top_servo_fullscale_phase_BUILD := top
+top_servo_fullscale_phase_ARGS := $(top_servo_fullscale_ARGS) +phase_target
+top_servo_fullscale_phase_XFAIL := bins that pair a small sample with a large one exceed the 4 mrad peak at full scale
+
 # Commanded steps: right after reset, across a seconds rollover, and into a window that is still open
 RUNS += top_step_after_reset
 top_step_after_reset_BUILD := top

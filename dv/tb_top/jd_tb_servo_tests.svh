@@ -581,7 +581,7 @@
         $display("[%0d] servo: the first %0d pulses, launched before lock, compared with the model", env.cycle, pulses);
         check(longint'(pulses) * longint'(cfg.period_ns) >= 4 * ref_interval_ns,
               $sformatf("the %0d pulses before lock do not span the four converter levels", pulses));
-        check_run(cfg, pulses, 0);
+        check_run(cfg, pulses, $test$plusargs("phase_target"));
       end
       foreach (servo.trace[i]) if (i < 40) $display("%s", servo.trace[i]);
     endtask
