@@ -4,6 +4,9 @@ class jd_front_model;
   localparam int G[4] = '{39738, -8870, 2222, -322};
   localparam int H[10] = '{41373, -12891, 6747, -3903, 2275, -1272, 661, -307, 120, -35};
 
+  // Port cycles after its slot start up to which the filters of a bin take samples
+  localparam longint FilterLead = 54;
+
   // Matched-filter coefficients as written through the registers
   int coef[2][16][32];
 
@@ -17,10 +20,19 @@ class jd_front_model;
   int unsigned ramp_increment[$];
   longint nco_cycle_r = -1;
 
-  // First and one past the last cycle of the last modelled window, and whether a launch came since reset
-  longint window_first;
-  longint window_end;
-  bit launched;
+  // Launches since reset in launch order, with the window of each accepted one
+  typedef struct {
+    longint pos;
+    longint cycle;
+    int unsigned increment;
+    bit accepted;
+    longint c0;
+    longint window_end;
+  } launch_t;
+  launch_t launches[$];
+
+  // Last port cycle whose NCO phase a modelled pulse used
+  longint modelled_until;
 
   // Last increment change up to the last pulse's c_0, or -1
   longint nco_change;
@@ -89,9 +101,8 @@ class jd_front_model;
     ramp_phase = '{10 * ResetIncrement};
     ramp_increment = '{ResetIncrement};
     nco_cycle_r = cycle_r;
-    window_first = -1;
-    window_end = -1;
-    launched = 0;
+    launches.delete();
+    modelled_until = -1;
   endfunction
 
   // Restart once for each new cycle R
@@ -101,17 +112,7 @@ class jd_front_model;
 
   // Load an increment at port cycle c, which carries the phase of lane 0 there into the new ramp
   function void nco_load(longint c, int unsigned increment);
-    int j;
-
-    // Keep the later of two loads in one cycle
-    if (ramp_start.size() > 1 && ramp_start[$] == c) begin
-      void'(ramp_start.pop_back());
-      void'(ramp_phase.pop_back());
-      void'(ramp_increment.pop_back());
-    end
-
-    j = ramp_of(c - 1);
-    if (increment == ramp_increment[j]) return;
+    if (increment == ramp_increment[$]) return;
     if (c <= ramp_start[$]) begin
       $error("reference model: NCO load at cycle %0d, before a later load at %0d", c, ramp_start[$]);
       return;
@@ -123,30 +124,106 @@ class jd_front_model;
     ramp_increment.push_back(increment);
   endfunction
 
-  // Load a launch's increment where its ring index reaches ring_idx, at c_L - 1 or after a window open then,
-  // and return that cycle. Only the first launch since reset keeps the ring index of the cycle before, so it
-  // makes no such load and gives -1.
-  function longint launch_load(int unsigned increment, longint launch_cycle);
-    longint load = launch_cycle - 1;
-    if (!launched) begin
-      launched = 1;
-      return -1;
-    end
+  // Launch whose ring index is on ring_idx in port cycle c, or -1 for the value that reset leaves, and whether
+  // c lies in that launch's window
+  function int ring_launch(longint c, output bit in_window);
+    int latest = -1;
+    in_window = 0;
+    for (int i = launches.size() - 1; i >= 0; i--) begin
+      if (latest < 0 && launches[i].cycle - 1 <= c) latest = i;
+      if (!launches[i].accepted) continue;
+      if (c >= launches[i].c0 && c < launches[i].window_end) begin
+        in_window = 1;
+        return i;
+      end
 
-    // A pending window's own load at its c_0 would come after this one, in a pulse already modelled
-    if (load < window_first && increment != ramp_increment[$])
-      $error("reference model: increment change by a launch ahead of a pending window is not modelled");
-    if (window_end > load) load = window_end;
-    nco_load(load, increment);
-    return load;
+      // Windows never overlap, so no earlier one holds c
+      if (latest >= 0 && launches[i].window_end <= c) break;
+    end
+    return latest;
   endfunction
 
-  // Make the only load of a launch that the capture refuses, and return its cycle if it changed the increment
-  function longint refused_load(jd_pulse_cfg cfg, longint launch_pos);
-    longint load;
+  // The ring has four entries and the first launch since reset takes the entry that reset leaves on ring_idx
+  static function int unsigned ring_of(int launch);
+    return launch < 0 ? 0 : launch % 4;
+  endfunction
+
+  // Make the loads of every port cycle from a given one on, where ring_idx changes outside a window or a
+  // window opens
+  function void nco_rebuild(longint from);
+    longint candidates[$];
+    longint last_cycle = -1;
+    string before_loads = loads_between(from, modelled_until);
+
+    // Drop the ramps that start in the span
+    while (ramp_start.size() > 1 && ramp_start[$] >= from) begin
+      void'(ramp_start.pop_back());
+      void'(ramp_phase.pop_back());
+      void'(ramp_increment.pop_back());
+    end
+
+    // List the cycles in which ring_idx can change, scanning back to the last window that ends before the span
+    for (int i = launches.size() - 1; i >= 0; i--) begin
+      if (launches[i].cycle - 1 >= from) candidates.push_back(launches[i].cycle - 1);
+      if (launches[i].accepted) begin
+        if (launches[i].window_end < from) break;
+        candidates.push_back(launches[i].window_end);
+        if (launches[i].c0 >= from) candidates.push_back(launches[i].c0);
+      end
+    end
+    candidates.sort();
+
+    // Load the entry on ring_idx at a window's c_0 and wherever ring_idx changes outside windows
+    foreach (candidates[n]) begin
+      longint c = candidates[n];
+      bit in_window, prior_in_window;
+      int current, prior;
+      if (c == last_cycle) continue;
+      last_cycle = c;
+      current = ring_launch(c, in_window);
+      prior = ring_launch(c - 1, prior_in_window);
+      if (current < 0) continue;
+      if (in_window ? launches[current].c0 == c : ring_of(current) != ring_of(prior))
+        nco_load(c, launches[current].increment);
+    end
+
+    // A load into samples that a modelled pulse has used would leave that pulse wrong
+    if (from <= modelled_until && loads_between(from, modelled_until) != before_loads)
+      $error("reference model: a launch noted after the pulses before it changes the NCO loads from cycle %0d on, in samples that a modelled pulse used up to cycle %0d",
+             from, modelled_until);
+  endfunction
+
+  // Loads that changed the increment from one cycle to another, as text
+  function string loads_between(longint first, longint last);
+    string text = "";
+    foreach (ramp_start[j])
+      if (ramp_start[j] >= first && ramp_start[j] <= last)
+        text = {text, $sformatf(" %0d:%08h", ramp_start[j], ramp_increment[j])};
+    return text;
+  endfunction
+
+  // Follow a launch in launch order and decide whether the capture takes it: a launch is refused when it comes
+  // before the last window has opened, or when its window would start while the last one is still open. Noting
+  // a launch again returns its place.
+  function int note_launch(jd_pulse_cfg cfg, longint launch_pos);
+    launch_t entry;
+    int last = -1;
     follow_reset();
-    load = launch_load(cfg.nco_inc, launch_pos >>> 3);
-    return (load >= 0 && ramp_start[$] == load) ? load : -1;
+    foreach (launches[i])
+      if (launches[i].pos == launch_pos) return i;
+    if (launches.size() > 0 && launch_pos < launches[$].pos)
+      $error("reference model: launch at position %0d noted after a later one at %0d", launch_pos, launches[$].pos);
+    entry.pos = launch_pos;
+    entry.cycle = launch_pos >>> 3;
+    entry.increment = cfg.nco_inc;
+    entry.c0 = jd_ref_model::window_start(cfg, cycle_r, launch_pos);
+    entry.window_end = entry.c0 + 2 * longint'(cfg.win_length);
+    for (int i = launches.size() - 1; i >= 0 && last < 0; i--)
+      if (launches[i].accepted) last = i;
+    entry.accepted = last < 0 || (entry.cycle >= launches[last].c0 && entry.c0 >= launches[last].window_end);
+    launches.push_back(entry);
+    nco_rebuild(entry.cycle - 1);
+    return launches.size() - 1;
   endfunction
 
   // First cycle of the ramp in force at port cycle c if it follows a load, or -1
@@ -169,19 +246,21 @@ class jd_front_model;
     int nslot;
     real uxr[], uxi[], uyr[], uyi[];
     real norm;
+    int index;
+
+    // Follow the launch, whose loads and those of every launch noted after it are on the phase ramps
+    index = note_launch(cfg, launch_pos);
+    if (!launches[index].accepted) $error("reference model: pulse run for a launch that the capture refuses");
 
     // Locate the window's first slot and the alignment phase
-    c0 = jd_ref_model::window_start(cfg, cycle_r, launch_pos);
+    c0 = launches[index].c0;
     align = int'(p - 8 * c0);
 
-    // Load the increment at c_L - 1, or after a window still open then, and again at c_0
-    follow_reset();
-    void'(launch_load(cfg.nco_inc, launch_pos >>> 3));
-    nco_load(c0, cfg.nco_inc);
+    // Hand the last increment change up to c_0 to the unsettled-bin rule
     nco_change = change_before(c0);
-    window_first = c0;
-    window_end = c0 + 2 * longint'(length);
     jd_ref_model::note_window(cycle_r, c0, nco_change);
+    if (c0 + 2 * longint'(length) - 2 + FilterLead > modelled_until)
+      modelled_until = c0 + 2 * longint'(length) - 2 + FilterLead;
 
     // Mix every sample of the span to baseband
     first = c0 - 64;

@@ -147,9 +147,6 @@ class jd_ref_model;
   int unsigned launch_events;
   int unsigned win_overlap_events;
 
-  // Increment change made by the last refused launch at the end of the window before it, or -1
-  longint refused_tail_change = -1;
-
   // Bins of the last pulse left unsettled by an increment change
   int unsigned unsettled_bins;
 
@@ -199,20 +196,19 @@ class jd_ref_model;
     return c0;
   endfunction
 
-  // Capture decision: refuse a launch that comes before the last window has opened, or whose window
-  // would start while the last one is still open
+  // Capture decision, which the sample path model makes when it notes the launch. Note every launch in launch
+  // order, and a launch before the pulse ahead of it is run, because its increment load can fall in that
+  // pulse's last bins.
   function bit accepts_launch(jd_pulse_cfg cfg, longint cycle_r, longint launch_pos);
     follow_reset(cycle_r);
-    return (launch_pos >>> 3) >= front.window_first && window_start(cfg, cycle_r, launch_pos) >= front.window_end;
+    return front.launches[front.note_launch(cfg, launch_pos)].accepted;
   endfunction
 
   // Follow a launch that the capture refuses. It opens no window and has no load at c_0, but its ring
   // index and sequence number are used up, so the next pulse finds no record of its own predecessor.
   function void refuse_launch(jd_pulse_cfg cfg, longint cycle_r, longint launch_pos);
-    longint changed;
-    follow_reset(cycle_r);
-    changed = front.refused_load(cfg, launch_pos);
-    refused_tail_change = (changed >= 0 && changed == front.window_end) ? changed : -1;
+    if (accepts_launch(cfg, cycle_r, launch_pos))
+      $error("reference model: launch at position %0d taken as refused, but the capture accepts it", launch_pos);
     prev_cfg = cfg;
     armed_fresh = 0;
     after_refused = 1;

@@ -132,3 +132,10 @@ RUNS += top_step_open_window_arm_tag
 top_step_open_window_arm_tag_BUILD := top
 top_step_open_window_arm_tag_ARGS := +seed=70 +test=step_open_window +arm_tag_rule +max_cycles=200000
 top_step_open_window_arm_tag_XFAIL := the first pulse after an ARM that follows launches gets a tag two above the last launch's
+
+# The same with a second-run increment 2^24 above the others, so that the cycle of the refused launch's load sets
+# the NCO phase that the later pulses store
+RUNS += top_step_open_window_nco_phase
+top_step_open_window_nco_phase_BUILD := top
+top_step_open_window_nco_phase_ARGS := +seed=71 +test=step_open_window +nco_change +nco_inc=31000000 +max_cycles=200000
+top_step_open_window_nco_phase_XFAIL := a launch refused while the previous window is open loads no NCO increment, so the later pulses store samples at another NCO phase than the model's

@@ -240,7 +240,8 @@
         bit stream_bad[];
         int unsigned bad;
         stream_bad = new[0];
-        check_pulse(k, trace_of(k), cfg_of[k], stream_bad, exp, xr, xi, yr, yi);
+        check_pulse(k, trace_of(k), cfg_of[k], stream_bad, exp, xr, xi, yr, yi,
+                    k + 1 < int'(pulses) ? cfg_of[k + 1] : null);
         model_faded += exp.win_faded;
 
         // Check the records of the pulses before and after the retuned one against the model

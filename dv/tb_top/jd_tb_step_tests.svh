@@ -325,9 +325,10 @@
 
     // Three runs: a first run, a run armed 30 us ahead right after the first run's last launch, and a run armed
     // the same way but stepped 25 us forward. The step brings the third run's first launch while the second
-    // run's last window is still open, so the capture refuses it. With +nco_change the second run uses an
-    // increment 2^31 away from the others. A load then gives the same NCO phase in whichever cycle it is made, so
-    // the increment loads of the ARM and of the refused launch show only in the head bins of the pulses after them.
+    // run's last window is still open, so the capture refuses it. With +nco_change the second run uses another
+    // increment, 2^31 away from the others unless +nco_inc gives it. At 2^31 a load gives the same NCO phase in
+    // whichever cycle it is made. At any other distance the cycle of the refused launch's load sets the phase of
+    // every later pulse, which the record checks see.
     task test_step_open_window();
       localparam int unsigned Runs = 3;
       int unsigned launches[Runs] = '{3, 3, 4};
@@ -335,6 +336,7 @@
       jd_pulse_cfg cfg_of_run[Runs];
       bit nco_change = $test$plusargs("nco_change");
       bit arm_tag_rule = $test$plusargs("arm_tag_rule");
+      int unsigned changed_inc;
       longint t0_sec, t0_ns, sec, ns;
       longint unsigned at;
       int unsigned refused = 0, scored = 0, overlap_before, launch_before, last;
@@ -342,7 +344,6 @@
       logic [31:0] count, late, skipped, stale, rerr_bin, irq;
       jd_expected exp_of[];
       jd_trace trace_of_launch[];
-      bit tail_changed[];
       int unsigned align_of[];
       real keep_xr[][], keep_xi[][], keep_yr[][], keep_yi[][];
       pulse_records_t second_recs[], third_recs[];
@@ -352,7 +353,8 @@
       cfg_of_run[0].win_offset = 40;
       cfg_of_run[0].win_length = 3200;
       cfg_of_run[1] = cfg_of_run[0].copy();
-      cfg_of_run[1].nco_inc = nco_change ? 32'hB000_0000 : 32'h3000_0000;
+      if (!$value$plusargs("nco_inc=%h", changed_inc)) changed_inc = 32'hB000_0000;
+      cfg_of_run[1].nco_inc = nco_change ? changed_inc : 32'h3000_0000;
       cfg_of_run[2] = cfg_of_run[0].copy();
       setup_scene(cfg_of_run[0], 1.0);
       reset_block(8);
@@ -389,13 +391,16 @@
         $display("[%0d] first launch of run %0d %0d cycles after the last of run %0d", env.cycle, run,
                  (env.launch_pin.rises[first[run]] - env.launch_pin.rises[first[run] - 1]) / 8, run - 1);
 
-      // Model every launch in launch order, and note a trace whose last bins follow a refused launch's load
+      // Note every launch before any pulse is modelled, so that a pulse's last bins see the increment load of the
+      // launch after it, then model every launch in launch order
       period_of.delete();
       overlap_before = env.model.win_overlap_events;
       launch_before = env.model.launch_events;
+      for (int unsigned index = first[0]; index < last; index++)
+        void'(env.model.accepts_launch(cfg_of_run[index >= first[2] ? 2 : index >= first[1] ? 1 : 0], env.cycle_r,
+                                       launch_pos_of(index)));
       exp_of = new[last];
       trace_of_launch = new[last];
-      tail_changed = new[last];
       align_of = new[last];
       keep_xr = new[last];
       keep_xi = new[last];
@@ -411,7 +416,6 @@
         align_of[index] = env.front.align;
         if (exp_of[index] != null) continue;
         refused++;
-        if (env.model.refused_tail_change >= 0 && index > first[0]) tail_changed[index - 1] = 1;
         check(run == 2 && k == 0, $sformatf("run %0d launch %0d refused by the model", run, k));
         check(trace_of_launch[index] == null, $sformatf("run %0d launch %0d refused by the model has a trace", run, k));
         $display("[%0d] run %0d launch %0d: refused by the model, no trace", env.cycle, run, k);
@@ -430,11 +434,6 @@
           check(0, $sformatf("run %0d launch %0d accepted by the model has no trace", run, k));
           continue;
         end
-        if (tail_changed[index]) begin
-          $display("[%0d] run %0d launch %0d: trace not compared, its last bins hold samples mixed after the load of the refused launch",
-                   env.cycle, run, k);
-          continue;
-        end
         env.sb.compare(tr, exp, k, align_of[index]);
         scored++;
         if (run == 2) check_launch(k, tr, cfg_of_run[run]);
@@ -444,7 +443,9 @@
                           tr.stream_invalid, tr.flags[3]));
         $display("[%0d] run %0d launch %0d: %s", env.cycle, run, k, tr.describe());
       end
-      check(scored >= 7, $sformatf("only %0d traces compared with the model", scored));
+      check(scored == last - first[0] - refused,
+            $sformatf("%0d traces compared with the model, expected every one of %0d accepted launches", scored,
+                      last - first[0] - refused));
 
       // Records of the second and third runs against the model
       records_from(first[1], cfg_of_run[1], launches[1], second_recs, first_last_tag);

@@ -245,12 +245,19 @@
             $sformatf("pulse %0d: header residual %0d, expected %0d", k, tr.residual, residual));
     endfunction
 
-    // Model pulse k from its launch and compare its trace
+    // Model pulse k from its launch and compare its trace. The configuration of the pulse after it, when given,
+    // places that launch's increment load, which can fall in pulse k's last bins.
     task check_pulse(int unsigned k, jd_trace tr, jd_pulse_cfg cfg, ref bit stream_bad[],
                                output jd_expected exp, output real xr[], output real xi[], output real yr[],
-                               output real yi[]);
+                               output real yi[], input jd_pulse_cfg next_cfg = null);
       bit ovr[];
       longint launch_pos = env.launch_pin.rises[arm_launch + k] - longint'(env.ser_latency);
+
+      // Note this launch and the next one before the pulse is modelled
+      if (next_cfg != null && arm_launch + k + 1 < env.launch_pin.rises.size()) begin
+        void'(env.front.note_launch(cfg, launch_pos));
+        void'(env.front.note_launch(next_cfg, env.launch_pin.rises[arm_launch + k + 1] - longint'(env.ser_latency)));
+      end
       env.front.run(cfg, launch_pos, env.adc_log_start, env.adc_log_x, env.adc_log_y, xr, xi, yr, yi, ovr);
       launch_core.push_back(launch_pos);
       exp = env.model.run_pulse(cfg, xr, xi, yr, yi, ovr, stream_bad);

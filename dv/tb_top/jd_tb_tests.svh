@@ -69,7 +69,8 @@
           stream_bad = new[pcfg.win_length];
           foreach (stream_bad[b]) stream_bad[b] = recs[k].seen[b] && recs[k].rec[b].reinit;
         end
-        check_pulse(k, trace_of(k), pcfg, stream_bad, exp, xr, xi, yr, yi);
+        check_pulse(k, trace_of(k), pcfg, stream_bad, exp, xr, xi, yr, yi,
+                    k + 1 < int'(pulses) ? cfg_of[k + 1 < cfg_of.size() ? k + 1 : cfg_of.size() - 1] : null);
         if (pcfg.win_length != cfg.win_length || pcfg.state_base != cfg.state_base) continue;
         check_records(k, recs, xr, xi, yr, yi, exp, stream_bad, bad);
         model_step[k] = exp.step;
