@@ -139,3 +139,8 @@ RUNS += top_step_open_window_nco_phase
 top_step_open_window_nco_phase_BUILD := top
 top_step_open_window_nco_phase_ARGS := +seed=71 +test=step_open_window +nco_change +nco_inc=31000000 +max_cycles=200000
 top_step_open_window_nco_phase_XFAIL := a launch refused while the previous window is open loads no NCO increment, so the later pulses store samples at another NCO phase than the model's
+
+# Loop switched off so that LOCKED falls one cycle before, in and one cycle after a launch decision
+RUNS += top_header_flag_edges
+top_header_flag_edges_BUILD := top
+top_header_flag_edges_ARGS := +seed=72 +test=servo_flag_edges +ref_interval=100000 +max_cycles=4000000

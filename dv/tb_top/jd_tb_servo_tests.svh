@@ -28,6 +28,10 @@
     // Reference pulse width at the plant's pin, 64 bins
     localparam real PlantWidthNs = 15.0;
 
+    // Cycles from the launch decision to the launch word. A launch decided before a DISARM in cycle d can still
+    // leave in d + 1 but never later, so the decision is two cycles ahead.
+    localparam longint LaunchDecisionLead = 2;
+
     // Longest DAC frame, 50 half periods of 256 cycles
     localparam longint DacFrameWait = 12_900;
 
@@ -142,16 +146,31 @@
       end
     endfunction
 
-    // Header flags (locked in bit 0) of the model in a cycle, or -1 within a few cycles of a change
-    function int servo_flags_at(longint cycle, int margin);
+    // Header flags (locked in bit 0) that the model puts on the servo status in a cycle
+    function int servo_flags_at(longint cycle);
       int value = 0;
       foreach (servo.flags[i]) begin
         string name = servo.flags[i].name;
-        if (servo.flags[i].cycle > cycle + margin) break;
-        if (servo.flags[i].cycle >= cycle - margin) return -1;
+        if (servo.flags[i].cycle > cycle) break;
         value = (name[0] == "1" ? 1 : 0) + (name[1] == "1" ? 2 : 0) + (name[2] == "1" ? 4 : 0);
       end
       return value;
+    endfunction
+
+    // Port cycle of the launch word whose edge has a trace's header time at the pin, searched from a launch on,
+    // or -1 when no launch has it
+    function longint launch_word_cycle(jd_trace tr, ref int unsigned from);
+      longint header_ns = longint'(tr.sec) * 1_000_000_000 + longint'(tr.ns);
+      for (int unsigned i = from; i < env.launch_pin.rises.size(); i++) begin
+        longint rise = env.launch_pin.rises[i];
+        longint c = (rise - longint'(env.ser_latency)) >>> 3;
+        jd_servo_model::tu_t pin = servo.time_at(c) + jd_servo_model::tu_t'(rise - 8 * c) * (servo.addend >>> 3);
+        if (longint'(pin >>> 32) == header_ns) begin
+          from = i + 1;
+          return c;
+        end
+      end
+      return -1;
     endfunction
 
     function int servo_events_before(string name, longint cycle);
@@ -188,29 +207,35 @@
       counter_checks++;
     endtask
 
-    // Compare header flags of every trace and the servo counters with the model
+    // Compare header flags of every trace and the servo counters with the model. The launch descriptor takes the
+    // flags in the launch decision cycle.
     task servo_check(int unsigned first_trace, output int unsigned locked_traces);
       int checked = 0;
+      int unsigned next_launch = arm_launch;
+      longint closest = -1;
       locked_traces = 0;
       for (int i = int'(first_trace); i < env.sink.traces.size(); i++) begin
         jd_trace tr = env.sink.traces[i];
-        longint launch_ns = longint'(tr.sec) * 1_000_000_000 + longint'(tr.ns);
-        longint cycle = longint'(cycle_ref) + ((launch_ns <<< 32) - time_ref) / longint'(servo.addend);
+        longint cycle = launch_word_cycle(tr, next_launch);
         int expected;
-
-        // Bring the cycle into the stepped time
-        for (int s = 0; s < servo.seg_cycle.size(); s++)
-          if (servo.seg_cycle[s] <= cycle) cycle = servo.seg_cycle[s] +
-              longint'(((jd_servo_model::tu_t'(launch_ns) <<< 32) - servo.seg_time[s]) / servo.addend);
-        expected = servo_flags_at(cycle, 16);
         if (tr.flags[2:0] == 3'b001) locked_traces++;
-        if (expected < 0) continue;
+        if (cycle < 0) begin
+          check(0, $sformatf("trace %0d: no launch edge at the pin at its header time %0d s %0d ns", tr.pulse_index,
+                             tr.sec, tr.ns));
+          continue;
+        end
+        expected = servo_flags_at(cycle - LaunchDecisionLead);
         checked++;
-        check(tr.flags[2:0] == 3'(expected), $sformatf("trace %0d launched near cycle %0d: flags %03b, expected %03b",
+        foreach (servo.flags[f]) begin
+          longint distance = servo.flags[f].cycle - (cycle - LaunchDecisionLead);
+          if (distance < 0) distance = -distance;
+          if (closest < 0 || distance < closest) closest = distance;
+        end
+        check(tr.flags[2:0] == 3'(expected), $sformatf("trace %0d launched in cycle %0d: flags %03b, expected %03b",
                                                          tr.pulse_index, cycle, tr.flags[2:0], 3'(expected)));
       end
-      $display("[%0d] servo: header flags of %0d traces checked against the model, %0d locked", env.cycle, checked,
-               locked_traces);
+      $display("[%0d] servo: header flags of %0d traces checked against the model, %0d locked, closest flag change %0d cycles from a launch decision",
+               env.cycle, checked, locked_traces, closest);
       check(checked > 0, "no trace header checked");
       servo_check_counters();
       $display("[%0d] servo: counters compared with the model %0d times, %0d reads skipped next to an event",

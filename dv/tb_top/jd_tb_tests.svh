@@ -1574,6 +1574,7 @@
         "dr6": test_dr6();
         "servo_lock": test_servo_lock();
         "servo_irq": test_servo_irq();
+        "servo_flag_edges": test_servo_flag_edges();
         "midtrace": test_midtrace();
         "random_cfg": test_random_cfg(0);
         "random_geom": test_random_cfg(1);
@@ -1594,3 +1595,4 @@
 `include "jd_tb_sample_tests.svh"
 `include "jd_tb_cov_tests.svh"
 `include "jd_tb_step_tests.svh"
+`include "jd_tb_header_tests.svh"
