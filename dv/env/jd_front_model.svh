@@ -37,6 +37,10 @@ class jd_front_model;
   // Last increment change up to the last pulse's c_0, or -1
   longint nco_change;
 
+  // First increment change after the last pulse's c_0 that its filters reach, or -1, and the last bins it reaches
+  longint tail_change;
+  int unsigned tail_bins;
+
   // Trim as programmed
   int x_offset = 0;
   int unsigned x_gain = 16'h4000;
@@ -261,6 +265,16 @@ class jd_front_model;
     jd_ref_model::note_window(cycle_r, c0, nco_change);
     if (c0 + 2 * longint'(length) - 2 + FilterLead > modelled_until)
       modelled_until = c0 + 2 * longint'(length) - 2 + FilterLead;
+
+    // Find the bins from ceil((c_N - c_0 - 54) / 2) on, which take samples after a later change
+    tail_change = -1;
+    tail_bins = 0;
+    foreach (ramp_start[j])
+      if (tail_change < 0 && ramp_start[j] > c0 && ramp_start[j] <= c0 + 2 * longint'(length) - 2 + FilterLead) begin
+        tail_change = ramp_start[j];
+        tail_bins = length - int'((tail_change - c0 - FilterLead + 1) >>> 1);
+        if (tail_bins > length) tail_bins = length;
+      end
 
     // Mix every sample of the span to baseband
     first = c0 - 64;

@@ -414,7 +414,14 @@
                      keep_yi[index]);
         trace_of_launch[index] = trace_after(k, longint'(env.launch_pin.rises[index] / 8));
         align_of[index] = env.front.align;
-        if (exp_of[index] != null) continue;
+        if (exp_of[index] != null) begin
+          if (env.front.tail_bins > 0)
+            $display("[%0d] run %0d launch %0d: last %0d bins take samples after the increment change in cycle %0d",
+                     env.cycle, run, k, env.front.tail_bins, env.front.tail_change - env.cycle_r);
+          if (nco_change && index + 1 == first[2])
+            check(env.front.tail_bins > 0, "the refused launch's increment change reaches no bin of the window before it");
+          continue;
+        end
         refused++;
         check(run == 2 && k == 0, $sformatf("run %0d launch %0d refused by the model", run, k));
         check(trace_of_launch[index] == null, $sformatf("run %0d launch %0d refused by the model has a trace", run, k));
