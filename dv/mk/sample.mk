@@ -41,3 +41,8 @@ RUNS += near_full_scale_servo
 near_full_scale_servo_BUILD := top
 near_full_scale_servo_ARGS := +seed=50 +test=full_scale +ref_interval=100000 +rms=2300 \
 	+max_cycles=400000
+
+RUNS += win_pending_nco
+win_pending_nco_BUILD := top
+win_pending_nco_ARGS := +seed=51 +test=win_pending_nco +max_cycles=200000
+win_pending_nco_XFAIL := a launch refused ahead of a pending window loads no NCO increment, so that window keeps its head bins and later pulses store samples at another NCO phase than the model's

@@ -489,6 +489,85 @@
       check_run(cfg, pulses, 0);
     endtask
 
+    // Windows of 32 bins that start 5,250 cycles after their launch, with the time base 2 % fast, so every odd
+    // launch finds the window of the launch before it pending and is refused. A new increment from pulse 3 on
+    // makes the refused launch 3 load it ahead of the pending window of launch 2, which loads its own at its
+    // c_0 and the refused launch's again after its last bin. Every trace and record is compared with the model.
+    task test_win_pending_nco();
+      jd_pulse_cfg cfg = base_cfg();
+      jd_pulse_cfg retuned;
+      jd_pulse_cfg cfg_of[];
+      pulse_records_t recs[];
+      int unsigned launches;
+      int unsigned refused = 0, compared = 0, unsettled_pulses = 0, tail_pulses = 0, bad;
+      longint t0_sec, t0_ns;
+      cfg.period_ns = 10000;
+      cfg.win_offset = 10500;
+      cfg.win_length = 32;
+      cfg.gauge = 8;
+      retuned = cfg.copy();
+      retuned.nco_inc = 32'h3100_0000;
+      setup_scene(cfg, 1.0);
+      reset_block(8);
+      load_coefficients(0, cfg.gate_bins, 1400.0 * 16.0 / real'(cfg.gate_bins));
+      write_latencies();
+      write_shadow(cfg);
+
+      // Set the addend to 1.9125 ns before arming, each write after the resynchronization of the one before
+      reg_poll(RegStatus, 32'h1 << 10, 0, 2000, "STATUS.STEP_BUSY before the addend");
+      reg_write(RegAddendNs, 1);
+      reg_poll(RegStatus, 32'h1 << 10, 0, 2000, "STATUS.STEP_BUSY before the addend fraction");
+      reg_write(RegAddendFrac, 32'hE999_999A);
+      enable_and_arm(20000, t0_sec, t0_ns);
+      apply_after(1, retuned);
+      wait_launch(8);
+      reg_write(RegCmd, 32'h1 << CmdDisarm);
+      wait_window_end(retuned);
+      drain();
+      launches = env.launch_pin.rises.size() - arm_launch;
+      cfg_of = new[launches];
+      foreach (cfg_of[k]) cfg_of[k] = k < 3 ? cfg : retuned;
+
+      // Note every launch before any pulse is modelled, then model and compare them in launch order
+      for (int k = 0; k < int'(launches); k++)
+        void'(env.model.accepts_launch(cfg_of[k], env.cycle_r, launch_pos_of(arm_launch + k)));
+      collect_records(cfg, launches, recs);
+      for (int k = 0; k < int'(launches); k++) begin
+        jd_expected exp;
+        jd_trace tr = trace_of(k);
+        real xr[], xi[], yr[], yi[];
+        bit stream_bad[];
+        if (k == 0) env.model.rearm();
+        model_launch(arm_launch + k, cfg_of[k], exp, xr, xi, yr, yi);
+        if (exp == null) begin
+          refused++;
+          check(k % 2 == 1, $sformatf("launch %0d refused by the model, expected only odd launches", k));
+          check(tr == null, $sformatf("launch %0d refused by the model has a trace", k));
+          continue;
+        end
+        check(k % 2 == 0, $sformatf("launch %0d accepted by the model, expected only even launches", k));
+        if (env.model.unsettled_bins > 0) unsettled_pulses++;
+        if (env.front.tail_bins > 0) tail_pulses++;
+        $display("[%0d] launch %0d: %0d head bins unsettled, last %0d bins reached by a later increment change",
+                 env.cycle, k, env.model.unsettled_bins, env.front.tail_bins);
+        if (tr == null) begin
+          check(0, $sformatf("launch %0d accepted by the model has no trace", k));
+          continue;
+        end
+        env.sb.compare(tr, exp, k, env.front.align);
+        compared++;
+        stream_bad = new[cfg.win_length];
+        foreach (stream_bad[b]) stream_bad[b] = exp.after_refused;
+        check_records(k, recs, xr, xi, yr, yi, exp, stream_bad, bad);
+        $display("[%0d] launch %0d: %s", env.cycle, k, tr.describe());
+      end
+      check(unsettled_pulses > 0 && tail_pulses > 0,
+            $sformatf("%0d pulses with unsettled bins and %0d with bins after a later change, expected both",
+                      unsettled_pulses, tail_pulses));
+      $display("win_pending_nco: %0d launches, %0d refused, %0d traces and their records compared", launches, refused,
+               compared);
+    endtask
+
     // Dispatch the sample-path tests
     task run_sample_test(string name);
       case (name)
@@ -496,6 +575,7 @@
         "nco_retune": test_nco_retune();
         "carrier_shift": test_carrier_shift();
         "full_scale": test_full_scale();
+        "win_pending_nco": test_win_pending_nco();
         default: check(0, {"unknown test ", name});
       endcase
     endtask

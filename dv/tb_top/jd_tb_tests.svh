@@ -1585,7 +1585,7 @@
         "reset_select": test_reset_select();
         "reset_early_access": test_reset_early_access();
         "irq": test_irq();
-        "win_overlap", "nco_retune", "carrier_shift", "full_scale": run_sample_test(name);
+        "win_overlap", "nco_retune", "carrier_shift", "full_scale", "win_pending_nco": run_sample_test(name);
         "cov_modes", "cov_nco", "cov_arm_selection": run_cov_test(name);
         "step_after_reset", "step_rollover", "step_open_window": run_step_test(name);
         default: check(0, {"unknown test ", name});
