@@ -106,6 +106,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - The acquisition frequency difference exactly at plus and minus half an interval, at a 2 ns addend, with the DAC word checked against the formula.
    * - ``servo_top_flags``, ``servo_top_lock``
      - At the top level through the closed-loop timing plant with a random offset: the header flags and servo counters through a reference loss at 100 us, and lock within 30 intervals at 1 ms with traces flowing.
+   * - ``top_header_flag_edges``
+     - The closed loop at 100 us, switched off three times once locked, each time so that LOCKED falls one cycle before, in or one cycle after the launch decision of the next launch, two cycles ahead of its launch word. That trace's header must carry the flags of the decision cycle, and every header of the run is compared with the servo model.
    * - ``top_servo_lock_max``, ``top_servo_lock_min``
      - At the top level with the DAC pins fed back into the timing plant, from +2 and -2 ppm with random-walk drift at 1 ms: lock within 30 intervals, then output PPS minus reference PPS at the plant's pins below 150 ps RMS and 500 ps peak over 20 intervals, with traces flowing. Every trace's header flags, the servo counters after every interval and every DAC frame are compared with the servo model. ``top_servo_lock_max_long`` and ``top_servo_lock_min_long`` measure the same over 200 intervals and are run by name only (``make run-top_servo_lock_max_long``).
    * - ``servo_top_whole_second``
@@ -122,6 +124,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - Reset in mid-traffic with a selection on and the partners reset too, and an APB access set up in the first cycle after reset.
    * - ``win_overlap``, ``win_pending``, ``nco_retune_off0``, ``nco_retune_off2``
      - A launch whose window would overlap the previous one, refused and counted, and an NCO increment change with the window at the smallest offsets, with the head bins flagged.
+   * - ``win_pending_nco``
+     - Windows of 32 bins that open 5,250 cycles after their launch with the time base 2 % fast, so every odd launch is refused while the window of the launch before it is pending, and a new NCO increment from launch 3 on. The model applies the refused launch's load ahead of the pending window, the window's own load at its c_0 (27 head bins unsettled) and the refused launch's load again after the window (27 last bins reached). Every trace and written record is compared with the model. Known issue, see the README.
    * - ``nco_retune_off60``, ``nco_retune_off120``
      - An NCO increment change with the window starting part of the filter reach after the change (11 head bins unsettled) and past it (none), with the stored samples of every kept bin of the retuned pulse, and the records of every other pulse, checked against the model.
    * - ``carrier_shift``
@@ -151,7 +155,9 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``top_step_open_window``
      - Three runs armed back to back, each right after the last launch of the one before: the second 30 us ahead, which is accepted, and the third 30 us ahead followed by a forward step of 25 us, which brings its first launch while the second run's last window is still open. The reference model decides every refusal from the window timing and follows the refused launch as the sample path specification states (no window and no load at c_0, while its ring entry, its sequence number and its first NCO load are used as for any launch). Every trace, trailer, written record and stepped-run launch edge is compared with the model, the launch after the refused one has every bin streamer-invalidated and is not reinitialized, its tag lies one further from the last tag than across the plain ARM, and CNT_WIN_OVERLAP, IRQ WIN_OVERLAP, CNT_LAUNCHED and the late, skipped, stale and R error counts must equal the model's.
    * - ``top_step_open_window_nco``
-     - The same with the second run at an NCO increment 2^31 from the others, so the increment loads of the ARM and of the refused launch decide how many head bins of the following pulses are unsettled. Known issue, see the README.
+     - The same with the second run at an NCO increment 2^31 from the others, so the increment loads of the ARM and of the refused launch decide how many head bins of the following pulses are unsettled. The refused launch's load comes in the first cycle after the second run's last window and reaches that window's last 27 bins, which the model mixes with the new increment. Known issue, see the README.
+   * - ``top_step_open_window_nco_phase``
+     - The same with the second run's increment 2^24 above the others, so the cycle of each load also sets the NCO phase that every later pulse stores, and the record checks compare it with the model. Known issue, see the README.
    * - ``top_step_open_window_arm_tag``
      - The same as ``top_step_open_window``, and the tag of the first pulse after an ARM must follow the last launch's by one, because the acquisition sequence number counts launches. Known issue, see the README.
    * - ``top_step_after_reset``

@@ -33,7 +33,8 @@ class jd_scoreboard;
     if (tr.pulse_index != pulse_index) error($sformatf("%s: header pulse index %0d", who, tr.pulse_index));
     if (tr.flags[3] != exp.reinit) error($sformatf("%s: reinit flag %0d, expected %0d", who, tr.flags[3], exp.reinit));
 
-    // Expect locked, holdover and reference lost at 0, because the servo loop is not built in this release
+    // Expect locked, holdover and reference lost at 0, because no run that scores traces here has its loop locked
+    // or in holdover. The servo runs compare these flags with the servo model.
     if (tr.flags[2:0] != 3'b000)
       error($sformatf("%s: locked, holdover, reference lost flags %03b, expected 000", who, tr.flags[2:0]));
     if (tr.flags[7:5] != 3'b000) error($sformatf("%s: reserved flag bits %03b, expected 000", who, tr.flags[7:5]));
