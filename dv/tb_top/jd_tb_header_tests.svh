@@ -40,7 +40,7 @@
         logic [31:0] unused;
         bit err;
         jd_trace tr;
-        int unsigned from;
+        bit found;
         wait_locked($sformatf("before the change %0d cycles after a launch decision", offsets[n]));
         servo_predict(longint'(env.cycle));
         check(servo.steps.size() == 0 || servo.steps[servo.steps.size()-1].cycle + 64 < longint'(env.cycle),
@@ -62,9 +62,9 @@
 
         // Find the launch at the pin and its trace
         while (longint'(env.cycle) < (edge_pos >>> 3) + 4000) wait_cycles(64);
-        from = 0;
-        foreach (env.launch_pin.rises[i]) if (env.launch_pin.rises[i] == edge_pos) from = i + 1;
-        check(from > 0, $sformatf("no launch edge at the predicted pin position %0d", edge_pos));
+        found = 0;
+        foreach (env.launch_pin.rises[i]) if (env.launch_pin.rises[i] == edge_pos) found = 1;
+        check(found, $sformatf("no launch edge at the predicted pin position %0d", edge_pos));
         tr = null;
         foreach (env.sink.traces[i]) if (env.sink.traces[i].pulse_index == 48'(k)) tr = env.sink.traces[i];
         if (tr == null) begin
