@@ -110,6 +110,11 @@ RUNS += top_servo_fullscale
 top_servo_fullscale_BUILD := top
 top_servo_fullscale_ARGS := +seed=65 +test=servo_lock +fullscale +window=10 +ref_interval=100000 +max_cycles=3500000
 
+# Loop switched off so that LOCKED falls one cycle before, in and one cycle after a launch decision
+RUNS += top_header_flag_edges
+top_header_flag_edges_BUILD := top
+top_header_flag_edges_ARGS := +seed=72 +test=servo_flag_edges +ref_interval=100000 +max_cycles=4000000
+
 # Commanded steps: right after reset, across a seconds rollover, and into a window that is still open
 RUNS += top_step_after_reset
 top_step_after_reset_BUILD := top
@@ -128,11 +133,6 @@ top_step_open_window_nco_BUILD := top
 top_step_open_window_nco_ARGS := +seed=69 +test=step_open_window +nco_change +max_cycles=200000
 top_step_open_window_nco_XFAIL := the pulse after a refused launch zeroes head bins as if the refused launch had loaded no increment
 
-RUNS += top_step_open_window_arm_tag
-top_step_open_window_arm_tag_BUILD := top
-top_step_open_window_arm_tag_ARGS := +seed=70 +test=step_open_window +arm_tag_rule +max_cycles=200000
-top_step_open_window_arm_tag_XFAIL := the first pulse after an ARM that follows launches gets a tag two above the last launch's
-
 # The same with a second-run increment 2^24 above the others, so that the cycle of the refused launch's load sets
 # the NCO phase that the later pulses store
 RUNS += top_step_open_window_nco_phase
@@ -140,7 +140,7 @@ top_step_open_window_nco_phase_BUILD := top
 top_step_open_window_nco_phase_ARGS := +seed=71 +test=step_open_window +nco_change +nco_inc=31000000 +max_cycles=200000
 top_step_open_window_nco_phase_XFAIL := a launch refused while the previous window is open loads no NCO increment, so the later pulses store samples at another NCO phase than the model's
 
-# Loop switched off so that LOCKED falls one cycle before, in and one cycle after a launch decision
-RUNS += top_header_flag_edges
-top_header_flag_edges_BUILD := top
-top_header_flag_edges_ARGS := +seed=72 +test=servo_flag_edges +ref_interval=100000 +max_cycles=4000000
+RUNS += top_step_open_window_arm_tag
+top_step_open_window_arm_tag_BUILD := top
+top_step_open_window_arm_tag_ARGS := +seed=70 +test=step_open_window +arm_tag_rule +max_cycles=200000
+top_step_open_window_arm_tag_XFAIL := the first pulse after an ARM that follows launches gets a tag two above the last launch's
