@@ -41,3 +41,7 @@ RUNS += near_full_scale_servo
 near_full_scale_servo_BUILD := top
 near_full_scale_servo_ARGS := +seed=50 +test=full_scale +ref_interval=100000 +rms=2300 \
 	+max_cycles=400000
+
+RUNS += win_pending_nco
+win_pending_nco_BUILD := top
+win_pending_nco_ARGS := +seed=51 +test=win_pending_nco +max_cycles=200000

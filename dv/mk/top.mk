@@ -115,6 +115,11 @@ top_servo_fullscale_phase_BUILD := top
 top_servo_fullscale_phase_ARGS := $(top_servo_fullscale_ARGS) +phase_target
 top_servo_fullscale_phase_XFAIL := bins that pair a small sample with a large one exceed the 4 mrad peak at full scale
 
+# Loop switched off so that LOCKED falls one cycle before, in and one cycle after a launch decision
+RUNS += top_header_flag_edges
+top_header_flag_edges_BUILD := top
+top_header_flag_edges_ARGS := +seed=72 +test=servo_flag_edges +ref_interval=100000 +max_cycles=4000000
+
 # Commanded steps: right after reset, across a seconds rollover, and into a window that is still open
 RUNS += top_step_after_reset
 top_step_after_reset_BUILD := top
@@ -131,7 +136,12 @@ top_step_open_window_ARGS := +seed=68 +test=step_open_window +max_cycles=200000
 RUNS += top_step_open_window_nco
 top_step_open_window_nco_BUILD := top
 top_step_open_window_nco_ARGS := +seed=69 +test=step_open_window +nco_change +max_cycles=200000
-top_step_open_window_nco_XFAIL := the pulse after a refused launch zeroes head bins as if the refused launch had loaded no increment
+
+# The same with a second-run increment 2^24 above the others, so that the cycle of the refused launch's load sets
+# the NCO phase that the later pulses store
+RUNS += top_step_open_window_nco_phase
+top_step_open_window_nco_phase_BUILD := top
+top_step_open_window_nco_phase_ARGS := +seed=71 +test=step_open_window +nco_change +nco_inc=31000000 +max_cycles=200000
 
 RUNS += top_step_open_window_arm_tag
 top_step_open_window_arm_tag_BUILD := top

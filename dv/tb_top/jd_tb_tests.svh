@@ -69,7 +69,8 @@
           stream_bad = new[pcfg.win_length];
           foreach (stream_bad[b]) stream_bad[b] = recs[k].seen[b] && recs[k].rec[b].reinit;
         end
-        check_pulse(k, trace_of(k), pcfg, stream_bad, exp, xr, xi, yr, yi);
+        check_pulse(k, trace_of(k), pcfg, stream_bad, exp, xr, xi, yr, yi,
+                    k + 1 < int'(pulses) ? cfg_of[k + 1 < cfg_of.size() ? k + 1 : cfg_of.size() - 1] : null);
         if (pcfg.win_length != cfg.win_length || pcfg.state_base != cfg.state_base) continue;
         check_records(k, recs, xr, xi, yr, yi, exp, stream_bad, bad);
         model_step[k] = exp.step;
@@ -1595,6 +1596,7 @@
         "dr6": test_dr6();
         "servo_lock": test_servo_lock();
         "servo_irq": test_servo_irq();
+        "servo_flag_edges": test_servo_flag_edges();
         "midtrace": test_midtrace();
         "random_cfg": test_random_cfg(0);
         "random_geom": test_random_cfg(1);
@@ -1605,7 +1607,7 @@
         "reset_select": test_reset_select();
         "reset_early_access": test_reset_early_access();
         "irq": test_irq();
-        "win_overlap", "nco_retune", "carrier_shift", "full_scale": run_sample_test(name);
+        "win_overlap", "nco_retune", "carrier_shift", "full_scale", "win_pending_nco": run_sample_test(name);
         "cov_modes", "cov_nco", "cov_arm_selection": run_cov_test(name);
         "step_after_reset", "step_rollover", "step_open_window": run_step_test(name);
         default: check(0, {"unknown test ", name});
@@ -1615,3 +1617,4 @@
 `include "jd_tb_sample_tests.svh"
 `include "jd_tb_cov_tests.svh"
 `include "jd_tb_step_tests.svh"
+`include "jd_tb_header_tests.svh"
