@@ -134,7 +134,7 @@ The gate is high from the edge for ``gate_bins`` bins of the launched pulse's ri
 Launch descriptor
 ~~~~~~~~~~~~~~~~~
 
-``launch_desc_o`` is valid for one cycle, three cycles after ``launch_o.valid``, with the same ring index. Its time is taken from T(c) of the launch cycle c, so it is right also for a launch next to a step.
+``launch_desc_o`` is valid for one cycle, three cycles after ``launch_o.valid``, with the same ring index. Its time is taken from T(c) of the launch cycle c, so it is right also for a launch next to a step. Its flags are sampled in cycle c - 2, the cycle in which ``ring_cur_idx_i`` is sampled for ``launch_o.ring_idx``, so a flag that changes in cycle c - 2 reaches the descriptor and one that changes in c - 1 does not.
 
 In the table, P = T(c) + (j + SER_LATENCY)·A/8 is the exact start of the edge's serializer bin at the pin, before any rounding.
 
@@ -144,9 +144,9 @@ Field             Value
 pulse_index       Grid index k
 sec, ns           P rounded down to the ns
 residual          t_k - P in 2^-16 ns, rounded down
-locked            ``servo_status_i.locked`` in the launch decision cycle
-holdover          ``servo_status_i.holdover`` in the launch decision cycle
-ref_lost          ``servo_status_i.ref_lost`` in the launch decision cycle
+locked            ``servo_status_i.locked`` in cycle c - 2
+holdover          ``servo_status_i.holdover`` in cycle c - 2
+ref_lost          ``servo_status_i.ref_lost`` in cycle c - 2
 ================  ===========================================================================
 
 The residual is the grid time less the start of the edge's serializer bin, as in the trace header, and it is not measured from the rounded time in sec and ns. By the launch rule it lies from 0 to A/8, which is 0 to 15,359 at the product addend, where e is 0. The grid time is therefore P plus the residual, to within 2^-16 ns.
