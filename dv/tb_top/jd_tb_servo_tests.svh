@@ -601,7 +601,8 @@
         end
         while (arm_trace + pulses < env.sink.traces.size() && arm_launch + pulses < env.launch_pin.rises.size() &&
                env.sink.traces[arm_trace + pulses].pulse_index == 48'(pulses) &&
-               servo_flags_at(env.launch_pin.rises[arm_launch + pulses] >>> 3, 16) == 0)
+               servo_flags_at(((env.launch_pin.rises[arm_launch + pulses] - longint'(env.ser_latency)) >>> 3) -
+                              LaunchDecisionLead) == 0)
           pulses++;
         $display("[%0d] servo: the first %0d pulses, launched before lock, compared with the model", env.cycle, pulses);
         check(longint'(pulses) * longint'(cfg.period_ns) >= 4 * ref_interval_ns,
