@@ -118,6 +118,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - The same closed loop at 100 us, switched on with the first five reference edges missing: STATUS shows HOLDOVER and REF_LOST, CNT_REF_LOSS reads 1, IRQ REF_LOSS is set and the first DAC frame is the held word 0x80000, and the returned reference locks within 30 intervals of the first missing edge. The servo counters after every interval and every DAC frame are compared with the servo model.
    * - ``top_servo_fullscale``
      - The same closed loop at 100 us while the converters are driven with synthesized input near, at and past full scale, changing level every interval, with the unit assertions enabled and overrange reported in the trailers. The pulses launched before lock are checked against the reference model (trace samples, headers and trailers, launch edges and written records), and their launch edges after the loop's time step are taken in the stepped time. They must span the four converter levels. Pulses launched after lock are not compared, because the scoreboard expects the lock flags clear, and a grid point skipped by a forward step would end the comparison there.
+   * - ``top_servo_fullscale_phase``
+     - The same run with the phase accuracy target checked over the pulses before lock. Known issue, see the README.
    * - ``step_busy_hold``, ``ref_step_edge``, ``step_catchup``, ``armed_latency``, ``launch_residual``
      - A CMD.STEP held until the time base takes it, reference edges placed around a step, a step while the scheduler catches up, latency and addend writes refused while armed and applied when disarmed, and the launch residual on every launch.
    * - ``top_random_cfg``, ``top_random_cfg_b``, ``top_midtrace``, ``top_hostbp_select``
@@ -129,7 +131,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``win_overlap``, ``win_pending``, ``nco_retune_off0``, ``nco_retune_off2``
      - A launch whose window would overlap the previous one, refused and counted, and an NCO increment change with the window at the smallest offsets, with the head bins flagged.
    * - ``win_pending_nco``
-     - Windows of 32 bins that open 5,250 cycles after their launch with the time base 2 % fast, so every odd launch is refused while the window of the launch before it is pending, and a new NCO increment from launch 3 on. The model applies the refused launch's load ahead of the pending window, the window's own load at its c_0 (27 head bins unsettled) and the refused launch's load again after the window (27 last bins reached). Every trace and written record is compared with the model. Known issue, see the README.
+     - Windows of 32 bins that open 5,250 cycles after their launch with the time base 2 % fast, so every odd launch is refused while the window of the launch before it is pending, and a new NCO increment from launch 3 on. The model applies the refused launch's load ahead of the pending window, the window's own load at its c_0 (27 head bins unsettled) and the refused launch's load again after the window (27 last bins reached). Every trace and written record is compared with the model.
    * - ``nco_retune_off60``, ``nco_retune_off120``
      - An NCO increment change with the window starting part of the filter reach after the change (11 head bins unsettled) and past it (none), with the stored samples of every kept bin of the retuned pulse, and the records of every other pulse, checked against the model.
    * - ``carrier_shift``
@@ -165,11 +167,11 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``top_step_open_window``
      - Three runs armed back to back, each right after the last launch of the one before: the second 30 us ahead, which is accepted, and the third 30 us ahead followed by a forward step of 25 us, which brings its first launch while the second run's last window is still open. The reference model decides every refusal from the window timing and follows the refused launch as the sample path specification states (no window and no load at c_0, while its ring entry, its sequence number and its first NCO load are used as for any launch). Every trace, trailer, written record and stepped-run launch edge is compared with the model, the launch after the refused one has every bin streamer-invalidated and is not reinitialized, its tag lies one further from the last tag than across the plain ARM, and CNT_WIN_OVERLAP, IRQ WIN_OVERLAP, CNT_LAUNCHED and the late, skipped, stale and R error counts must equal the model's.
    * - ``top_step_open_window_nco``
-     - The same with the second run at an NCO increment 2^31 from the others, so the increment loads of the ARM and of the refused launch decide how many head bins of the following pulses are unsettled. The refused launch's load comes in the first cycle after the second run's last window and reaches that window's last 27 bins, which the model mixes with the new increment. Known issue, see the README.
+     - The same with the second run at an NCO increment 2^31 from the others, so the increment loads of the ARM and of the refused launch decide how many head bins of the following pulses are unsettled. The refused launch's load comes in the first cycle after the second run's last window and reaches that window's last 27 bins, which the model mixes with the new increment.
    * - ``top_step_open_window_nco_phase``
-     - The same with the second run's increment 2^24 above the others, so the cycle of each load also sets the NCO phase that every later pulse stores, and the record checks compare it with the model. Known issue, see the README.
+     - The same with the second run's increment 2^24 above the others, so the cycle of each load also sets the NCO phase that every later pulse stores, and the record checks compare it with the model.
    * - ``top_step_open_window_arm_tag``
-     - The same as ``top_step_open_window``, and the tag of the first pulse after an ARM must follow the last launch's by one, because the acquisition sequence number counts launches. Known issue, see the README.
+     - The same as ``top_step_open_window``, and the tag of the first pulse after an ARM must follow the last launch's by one, because the acquisition sequence number counts launches.
    * - ``top_step_after_reset``
      - STATUS read once after each of several resets, in each cycle from R to R + 7 and from R + 62 to R + 69, and a CMD.STEP set up in cycle R, R + 1, R + 2, R + 3, R + 4, R + 66 or R + 67 after a reset: STEP_BUSY as the timing specification gives it (1 in R to R + 2 and R + 4 to R + 66), each command refused with PSLVERR and WRITE_REFUSAL or taken, a taken step held until the resynchronization after reset ends and applied in its cycle J, and the TIME registers read every 20 cycles equal to the counting rule with the step and never decreasing.
    * - ``top_step_rollover``
