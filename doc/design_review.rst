@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The cases R4-1 to R4-9 came from the servo, sample-path, formal and coverage work that followed, and R4-5 replaces the rule of R3-2. The last column names the test or run that covers the case. A run named there is a ``make test`` run unless another target is given, and its result is in the README.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The cases R4-1 to R4-12 came from the servo, sample-path, formal and coverage work that followed, and R4-5 replaces the rule of R3-2. The last column names the test or run that covers the case. A run named there is a ``make test`` run unless another target is given, and its result is in the README.
 
 .. list-table::
    :header-rows: 1
@@ -187,3 +187,18 @@ The architecture was reviewed before design work by reviewers who had only the r
      - medium
      - The formal scripts undefine SYNTHESIS, so the one-expression RTL assertions are proved with the harnesses.
      - ``make formal``
+   * - R4-10
+     - With the loop turned on and no reference, or after an out-of-range edge, the acquisition counted no missing intervals and REF_LOST never rose, so a dead reference input looked like a slow one.
+     - medium
+     - Missing intervals are counted in ACQ_WAIT and ACQ_SECOND whatever HOLDOVER is, the count is 0 when the loop becomes active, and reaching LOSS_COUNT enters HOLDOVER from any acquisition state.
+     - ``servo_cold_loss``, ``servo_first_loss``, ``servo_track_loss``, ``servo_top_cold_loss``
+   * - R4-11
+     - A launch refused while the earlier window was open made no NCO increment load, so the next pulse stored zeros in its head bins and the pulse after that reported them faded.
+     - high
+     - Outside a window the capture announces the ring index of the latest launch, refused or not, so its increment loads in the first cycle after the window. The sample path section states which last bins of a window such a load reaches.
+     - ``top_step_open_window_nco``, ``top_step_open_window_nco_phase``, ``win_pending_nco``
+   * - R4-12
+     - An ARM took an acquisition sequence number of its own, so the first pulse after it expected a tag two above the last launch's while the record layout says that the number counts launches.
+     - low
+     - Only a launch advances the number, and an ARM rewrites the current entry with the number it holds.
+     - ``top_step_open_window_arm_tag``, ``regs_unit``
