@@ -155,7 +155,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``servo_locked_range``
      - With ACCEPT_WIN at 40,000 ns, a reference jump of 35 us while locked gives an edge inside the window and out of range: PHASE_ERR reads 2^31 - 1, LOCKED falls, and the servo reacquires from ACQ_FIRST with a second step and locks again.
    * - ``loop_whole_step``, ``loop_write_rules``, ``loop_ref_loss_twice``
-     - At the top level, with reference edges placed on the block's own interval boundaries: steps of +1 and -1 s while locked (LOCKED kept, PHASE_ERR 0, every DAC word unchanged, REF_TS seconds), a refused sub-second step, every timing rule of the register writes with the contents of WRITE_REFUSAL, and a second reference loss with CNT_REF_LOSS, IRQ REF_LOSS and the status flags.
+     - At the top level, with reference edges placed on the block's own interval boundaries: steps of +1 and -1 s while locked (LOCKED kept, PHASE_ERR 0, every DAC word unchanged, REF_TS seconds), a refused sub-second step, every timing rule of the register writes with the contents of WRITE_REFUSAL, and a second reference loss with CNT_REF_LOSS, IRQ REF_LOSS and the status flags. CNT_MISSING is read after lock and after the second loss, and must equal the count that the testbench derives from the rules for missing intervals, from the edges it placed and the interval ends of the block's time. That count includes the interval that ends in ACQ_WAIT before the first edge when the loop is switched on in the first half of an interval.
    * - ``win_overlap_step``
      - A forward step just after an ARM brings the new run's first launch, which has no spacing check, before the window of the previous run's last launch has opened. The capture refuses it with CNT_WIN_OVERLAP and IRQ WIN_OVERLAP and no trace, and the same ARM without the step is accepted.
    * - ``top_step_open_window``

@@ -86,24 +86,36 @@ task automatic set_whole_addend();
   calibrate();
 endtask
 
+// Cycle in which the loop reads active, the GLITCH_MIN and LOSS_COUNT that start_loop writes
+longint loop_on_cycle;
+localparam int LoopGlitchMin = 8;
+localparam int LoopLossCount = 3;
+
 // Servo settings of the 1 ms recommendation, at a short interval, with edges on the block's boundaries
 task automatic start_loop(longint interval_ns);
+  logic [31:0] rdata;
+  bit err;
+  longint access;
   wr(RegRefInterval, 32'(interval_ns));
+  auto_interval_ns = interval_ns;
   wr(RegServoKp, 26214);
   wr(RegServoKi, 3277);
   wr(RegServoShift, 32'h40808);
   wr(RegServoFreq, 32'h8CCCD);
   wr(RegLockThresh, 256);
   wr(RegLockCount, 8);
-  wr(RegLossCount, 3);
+  wr(RegLossCount, LoopLossCount);
   wr(RegAcceptWin, 1000);
-  wr(RegGlitchMin, 8);
+  wr(RegGlitchMin, LoopGlitchMin);
   wait_cycles(200);
-  auto_interval_ns = interval_ns;
   auto_des_latency = 0;
   auto_error = 0;
   auto_ref = 1;
-  wr(RegServoCtrl, 1);
+
+  // The register holds the new value from the cycle after the access cycle
+  apb(1, RegServoCtrl, 1, rdata, err, access);
+  check(!err, "SERVO_CTRL write answered PSLVERR");
+  loop_on_cycle = access + 1;
 endtask
 
 // Wait until the block's time has passed a value, by the time model
@@ -359,6 +371,133 @@ task automatic test_loop_write_rules();
   $display("[%0d] %0d WRITE_REFUSAL readings checked", cycle, refusal_checks);
 endtask
 
+// Servo states as far as the count of missing intervals needs them
+typedef enum {
+  RuleWait,
+  RuleFirst,
+  RuleSecond,
+  RuleStep,
+  RuleTracking,
+  RuleHoldover
+} rule_state_e;
+
+typedef struct {
+  int missing;
+  int losses;
+  int returns;
+  longint first_end;
+  longint first_arrival;
+  longint nearest;
+} rule_counts_t;
+
+// Arrival cycle of the timestamp of an edge placed at a port position
+function automatic longint edge_arrival(longint position);
+  longint c = position >>> 3;
+  longint q = (position + LoopGlitchMin - 1) >>> 3;
+  return (c + 9 > q + 3) ? c + 9 : q + 3;
+endfunction
+
+function automatic longint closer(longint nearest, longint distance);
+  if (distance < 0) distance = -distance;
+  return distance < nearest ? distance : nearest;
+endfunction
+
+// Count the missing intervals, losses and returns that pulse before cycle read_cycle, by the rules of the servo
+// section, from the edges placed and the interval ends recorded since the loop became active. Every edge lies
+// on a boundary, in the window and under the threshold, so TRACK and LOCKED count alike. nearest is the
+// distance from read_cycle to the closest pulse, which a read must keep clear of.
+function automatic rule_counts_t rule_counts(longint read_cycle);
+  rule_counts_t counts = '{default: 0};
+  rule_state_e state = RuleWait;
+  longint ends[$];
+  longint arrivals[$];
+  longint step_cycle = 0;
+  int run = 0;
+  bit used = 0;
+  int e = 0;
+  int a = 0;
+  foreach (auto_ends[i]) if (auto_ends[i] >= loop_on_cycle - 2) ends.push_back(auto_ends[i]);
+  foreach (auto_positions[i]) begin
+    longint t = edge_arrival(auto_positions[i]);
+    if (t >= loop_on_cycle - 2) arrivals.push_back(t);
+  end
+  counts.first_end = ends.size() > 0 ? ends[0] : -1;
+  counts.first_arrival = arrivals.size() > 0 ? arrivals[0] : -1;
+  counts.nearest = 64'h7FFF_FFFF_FFFF_FFFF;
+  foreach (ends[i]) counts.nearest = closer(counts.nearest, ends[i] + 4 - read_cycle);
+  foreach (arrivals[i]) counts.nearest = closer(counts.nearest, arrivals[i] + 4 - read_cycle);
+
+  // Take interval ends and arrivals in cycle order, an interval end ahead of an arrival in its own cycle
+  while (e < ends.size() || a < arrivals.size()) begin
+    bit take_end = e < ends.size() && (a >= arrivals.size() || ends[e] <= arrivals[a]);
+    longint x = take_end ? ends[e] : arrivals[a];
+    if (x + 4 >= read_cycle) break;
+    if (take_end) begin
+      bit count = 0;
+      e++;
+      case (state)
+        RuleWait: count = 1;
+        RuleFirst: state = RuleSecond;
+        RuleSecond: begin
+          state = RuleWait;
+          count = 1;
+        end
+        RuleStep: if (x >= step_cycle + 192) state = RuleTracking;
+        RuleTracking: count = !used;
+        default: ;
+      endcase
+      used = 0;
+      if (count) begin
+        counts.missing++;
+        run++;
+        if (run >= LoopLossCount) begin
+          state = RuleHoldover;
+          counts.losses++;
+        end
+      end
+    end else begin
+      a++;
+      case (state)
+        RuleWait, RuleFirst: begin
+          run = 0;
+          state = RuleFirst;
+        end
+        RuleSecond: begin
+          run = 0;
+          state = RuleStep;
+          step_cycle = x + 4;
+        end
+        RuleTracking: begin
+          if (!used) run = 0;
+          used = 1;
+        end
+        RuleHoldover: begin
+          counts.returns++;
+          run = 0;
+          state = RuleFirst;
+        end
+        default: ;
+      endcase
+    end
+  end
+  return counts;
+endfunction
+
+// Read CNT_MISSING and compare it with the count by rule at the read
+task automatic check_missing_by_rule(string what, output rule_counts_t counts);
+  logic [31:0] value;
+  bit err;
+  longint access;
+  apb(0, RegCntMissing, '0, value, err, access);
+  check(!err, "CNT_MISSING read answered PSLVERR");
+  counts = rule_counts(access);
+  $display("[%0d] %s: CNT_MISSING %0d, %0d by rule with %0d losses and %0d returns", cycle, what, value,
+           counts.missing, counts.losses, counts.returns);
+  check(counts.nearest > 16, $sformatf("%s: a servo event %0d cycles from the read leaves the count undecided", what,
+                                       counts.nearest));
+  check(value == counts.missing, $sformatf("%s: CNT_MISSING %0d, expected %0d by rule", what, value, counts.missing));
+endtask
+
 // Reference lost, back for one edge and lost again before the pair: the second loss counts as the first
 task automatic test_loop_ref_loss_twice();
   longint interval_ns = 10_000;
@@ -368,6 +507,7 @@ task automatic test_loop_ref_loss_twice();
   longint c_now, k;
   bit locked, irq_loss, irq_return, holdover, ref_lost;
   logic [31:0] count;
+  rule_counts_t start_counts, loss_counts;
   set_whole_addend();
   start_loop(interval_ns);
   wait_locked(interval_ns, 40, locked);
@@ -375,6 +515,15 @@ task automatic test_loop_ref_loss_twice();
   wait_cycles(3 * interval_cycles);
   calibrate();
   clear_irq();
+
+  // Missing intervals of the start, before any boundary is left out
+  check_missing_by_rule("after lock", start_counts);
+  $display("[%0d] loop on in cycle %0d, first interval end in cycle %0d, first timestamp in cycle %0d", cycle,
+           loop_on_cycle, start_counts.first_end, start_counts.first_arrival);
+  foreach (auto_ends[i])
+    check(auto_ends[i] > loop_on_cycle + 6 || auto_ends[i] < loop_on_cycle - 10,
+          $sformatf("interval end in cycle %0d, too close to the loop start to count by rule", auto_ends[i]));
+  check(start_counts.first_arrival - loop_on_cycle > 8, "timestamp too close to the loop start to count by rule");
 
   // Leave out three boundaries, keep one, leave out four
   read_time(now, c_now);
@@ -411,8 +560,14 @@ task automatic test_loop_ref_loss_twice();
   check(count == 2 && irq_loss && ref_lost && holdover,
         $sformatf("second loss: CNT_REF_LOSS %0d, IRQ REF_LOSS %0d, REF_LOST %0d, HOLDOVER %0d", count,
                   irq_loss, ref_lost, holdover));
-  rd(RegCntMissing, count);
-  check(count == 6, $sformatf("CNT_MISSING %0d, expected 3 for each loss", count));
+  // Three intervals before each loss: those of k to k + 2 in LOCKED, of k + 4 in ACQ_SECOND and of k + 5 and
+  // k + 6 in ACQ_WAIT
+  check_missing_by_rule("second loss", loss_counts);
+  check(loss_counts.missing - start_counts.missing == 2 * LoopLossCount && loss_counts.losses == 2 &&
+        loss_counts.returns == 1,
+        $sformatf("rule gives %0d missing intervals, %0d losses and %0d returns for the drops, expected %0d, 2 and 1",
+                  loss_counts.missing - start_counts.missing, loss_counts.losses, loss_counts.returns,
+                  2 * LoopLossCount));
 
   // Relock on the returned reference
   wait_locked(interval_ns, 40, locked);

@@ -195,6 +195,7 @@ module tb_timing;
   // Drive the reference word for the next cycle
   always @(posedge clk) begin
     if (auto_ref && rst_n) place_boundary_edge();
+    if (auto_interval_ns > 0 && rst_n) note_interval_end();
     pps_ref <= ref_src.word(cycle + 1);
   end
 
@@ -206,6 +207,12 @@ module tb_timing;
   bit auto_skip[longint];
   longint auto_last_position;
   longint auto_boundaries[$];
+  longint auto_positions[$];
+
+  // Interval ends of the block's own time, recorded while an interval is set
+  longint auto_ends[$];
+  bit auto_past_half;
+  bit auto_phase_seen;
 
   // Place the edge of a boundary that falls in the word of cycle + AutoLead, from the time of this cycle
   localparam int AutoLead = 16;
@@ -228,6 +235,18 @@ module tb_timing;
     if (auto_skip.exists(longint'(index))) return;
     ref_src.add(position, 100);
     auto_boundaries.push_back(longint'(index));
+    auto_positions.push_back(position);
+  endfunction
+
+  // Record a cycle whose phase in the interval is at least half the interval and was below it a cycle before
+  function automatic void note_interval_end();
+    tfix_t interval = tfix_t'(auto_interval_ns) <<< 32;
+    tfix_t half = tfix_t'(auto_interval_ns / 2) <<< 32;
+    tfix_t phase = core_time() % interval;
+    bit past = (phase < 0 ? phase + interval : phase) >= half;
+    if (past && !auto_past_half && auto_phase_seen) auto_ends.push_back(cycle);
+    auto_past_half = past;
+    auto_phase_seen = 1;
   endfunction
 
   // Next PRBS-15 code, bit 13 first
@@ -528,6 +547,8 @@ module tb_timing;
     auto_error = 0;
     auto_des_latency = 0;
     auto_last_position = -1;
+    auto_interval_ns = 0;
+    auto_phase_seen = 0;
     nonzero_input = 0;
     zero_records = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "launch_grid";
