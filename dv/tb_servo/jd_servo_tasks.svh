@@ -117,6 +117,11 @@
       end
       if (high_edges < 3) high_edges++;
 
+      // Record the interval ends at the servo's phase input
+      if (bus.ref_phase_ns >= bus.tb_regs.ref_interval / 2 && !phase_past_half && high_edges >= 3)
+        port_ends.push_back(cycle);
+      phase_past_half = bus.ref_phase_ns >= bus.tb_regs.ref_interval / 2;
+
       // Count the event strobes
       if (ev != '0) log_events(cycle, ev);
       if (ev.ts_new) begin

@@ -29,6 +29,10 @@ package jd_servo_tests_pkg;
     longint servo_step_cycles[$];
     step_t servo_steps[$];
     longint applied_step_cycles[$];
+
+    // Interval ends seen on ref_phase_ns
+    longint port_ends[$];
+    bit phase_past_half;
     bit last_locked;
     tai_t ts_values[$];
     longint ts_cycles[$];

@@ -8,7 +8,6 @@ module tb_servo;
   tb_servo_if bus ();
 
   logic [SerBins-1:0] pps_ref;
-  logic [NsWidth-1:0] ref_phase_ns;
   logic [FracWidth-1:0] ref_phase_frac;
   logic dac_sclk;
   logic dac_sync_n;
@@ -23,7 +22,7 @@ module tb_servo;
       .servo_step_i    (bus.servo_step),
       .time_o          (bus.time_now),
       .step_o          (bus.step_applied),
-      .ref_phase_ns_o  (ref_phase_ns),
+      .ref_phase_ns_o  (bus.ref_phase_ns),
       .ref_phase_frac_o(ref_phase_frac),
       .step_busy_o     (bus.step_busy),
       .pps_out_ser_o   (bus.pps_out)
@@ -34,7 +33,7 @@ module tb_servo;
       .rst_ni          (bus.rst_n),
       .pps_ref_des_i   (pps_ref),
       .time_i          (bus.time_now),
-      .ref_phase_ns_i  (ref_phase_ns),
+      .ref_phase_ns_i  (bus.ref_phase_ns),
       .ref_phase_frac_i(ref_phase_frac),
       .tb_regs_i       (bus.tb_regs),
       .servo_regs_i    (bus.servo_regs),

@@ -18,6 +18,7 @@ interface tb_servo_if;
   // Outputs of the units
   tai_t time_now;
   step_t step_applied;
+  logic [NsWidth-1:0] ref_phase_ns;
   logic step_busy;
   logic [SerBins-1:0] pps_out;
   step_t servo_step;
