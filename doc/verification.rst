@@ -148,6 +148,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - A 15 ns reference phase jump at +2 ppm holds the DAC word at 0 for many intervals, then the loop relocks with an overshoot below the bound that the model predicts with conditional integration. The run also checks that the model's prediction without conditional integration exceeds that bound.
    * - ``servo_second_loss``
      - The reference returns for one edge and is lost again before the acquisition pair is complete: a second reference loss with REF_LOST and HOLDOVER, three missing intervals for each loss, and the relock.
+   * - ``servo_loss_at_end``
+     - While locked at +2 ppm, the edges of LOSS_COUNT - 1 intervals are dropped and the reference is moved so that the timestamp of the next edge arrives in the cycle of the interval end that completes the loss. The run checks that cycle against ``ref_phase_ns_i``. The loss and the return are decided together: missing, ref_loss, lock_lost and ref_return pulse in one cycle, HOLDOVER is set and REF_LOST never is, the averaged word is sent to the DAC in E + 5, the first timestamp of the next interval completes the acquisition pair, and the loop locks again. Every event, flag change, DAC frame and step is compared with the servo model.
    * - ``servo_cold_loss``, ``servo_first_loss``, ``servo_track_loss``
      - The reference lost in acquisition and in TRACK before lock: the loop switched on with no reference at all, the edges dropped after the first acquisition edge, and the edges dropped while tracking. Every interval that ends in ACQ_WAIT, ACQ_SECOND or TRACK without a used timestamp is missing, and at LOSS_COUNT of them REF_LOST and HOLDOVER are set and floor(avg / 2^16) is sent to the DAC, which in the first two runs is the word the loop started from. The reference then returns and the loop locks. Every event, flag change, DAC frame and step is compared with the servo model.
    * - ``servo_off_acquiring``

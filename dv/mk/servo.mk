@@ -187,6 +187,12 @@ RUNS += servo_locked_range
 servo_locked_range_BUILD := servo
 servo_locked_range_ARGS := +test=locked_range +seed=77 +ref_interval=100000 +accept_win=40000 +max_cycles=5000000
 
+# A timestamp arriving in the cycle of the interval end that completes a loss from LOCKED, at +2 ppm so that the
+# averaged word differs from the loop words, and with a 2 ns addend and no walk so that the edge falls in its bin
+RUNS += servo_loss_at_end
+servo_loss_at_end_BUILD := servo
+servo_loss_at_end_ARGS := +test=loss_at_end +seed=78 +ref_interval=100000 +addend_ns=2 +offset=max +walk_ppb=0 +max_cycles=5000000
+
 # Top level: loop on with no reference for five intervals, then lock at 100 us
 RUNS += servo_top_cold_loss
 servo_top_cold_loss_BUILD := top

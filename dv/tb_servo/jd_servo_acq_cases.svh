@@ -229,3 +229,129 @@
       check(unlock_cycles.size() == 1, $sformatf("lock lost %0d times, expected once", unlock_cycles.size()));
       check(servo_steps.size() == 2, $sformatf("%0d servo steps, expected two", servo_steps.size()));
     endtask
+
+    // Events of one name seen in one cycle
+    function int events_at(string name, longint cycle);
+      int count = 0;
+      foreach (seen_events[i]) if (seen_events[i].name == name && seen_events[i].cycle == cycle) count++;
+      return count;
+    endfunction
+
+    // A timestamp that arrives in the cycle of the interval end completing a loss from LOCKED belongs to the next
+    // interval: the loss and the return are decided together, and the edge starts the acquisition
+    task test_loss_at_end();
+      bit ok;
+      int k;
+      int m;
+      int loss_count;
+      int frames_before;
+      int unsigned held_word;
+      jd_servo_model::tu_t ts;
+      longint arrival;
+      longint loss_end;
+      longint port_end;
+      longint return_arrival;
+      longint pair_arrival;
+      longint next_end;
+      longint drop_cycle;
+      longint b;
+      longint c;
+      real shift_ns;
+      check(addend_frac == 0 && walk_ppb == 0.0, "the loss case needs a whole ns addend and no walk");
+      if (failures > 0) return;
+      start_locked(ok);
+      if (!ok) return;
+      wait_intervals(3, "locked");
+
+      // Drop the edges of LOSS_COUNT - 1 intervals after edge k - 1
+      loss_count = bus.servo_regs.loss_count > 0 ? int'(bus.servo_regs.loss_count) : 1;
+      k = future_edge(1);
+      m = k + loss_count - 1;
+      drop_cycle = bus.cycle;
+      for (int i = k; i < m; i++) plant.ref_pps.skip[i] = 1;
+      wait_settled(k - 1);
+      check(plant.ref_pps.next_index == k, $sformatf("edge %0d already generated", k));
+      check(bus.servo_status.locked && model.state == jd_servo_model::LOCKED, "not locked before the loss");
+      frames_before = plant.dac_words.size();
+      held_word = bus.servo_status.dac_avg;
+      $display("[%0d] last loop word 0x%05h, DAC_AVG 0x%05h", bus.cycle,
+               frames_before > 0 ? plant.dac_words[frames_before-1] : 20'h0, held_word);
+
+      // Move the reference from edge m on so that edge m arrives in the cycle of the interval end after its boundary
+      predict_edge(m, ts, arrival);
+      loss_end = model.find_end(arrival);
+      c = loss_end - 9;
+      b = 8 * c - longint'(des_latency) + 3;
+      shift_ns = plant.vcxo.true_at(real'(b) - 0.5) - plant.ref_pps.nominal(m);
+      plant.ref_pps.phase_ns += shift_ns;
+      ref_phase_ns = plant.ref_pps.phase_ns;
+      check(longint'($ceil(plant.vcxo.pos_at(plant.ref_pps.nominal(m)))) == b, "edge not placed in its bin");
+      predict_edge(m, ts, arrival);
+      $display("[%0d] edges %0d to %0d dropped, reference moved by %0.3f ns so that edge %0d arrives in cycle %0d",
+               bus.cycle, k, m - 1, shift_ns, m, arrival);
+      check(arrival == loss_end, $sformatf("edge %0d predicted in cycle %0d, interval end in cycle %0d", m, arrival,
+                                           loss_end));
+
+      // Arrival against the interval end seen on the servo's phase input
+      wait_until_cycle(loss_end + 40);
+      return_arrival = ts_cycles.size() > 0 ? ts_cycles[ts_cycles.size()-1] : -1;
+      port_end = -1;
+      foreach (port_ends[i]) if (port_ends[i] <= loss_end + 40) port_end = port_ends[i];
+      $display("[%0d] timestamp of edge %0d arrived in cycle %0d, interval end on ref_phase_ns in cycle %0d",
+               bus.cycle, m, return_arrival, port_end);
+      check(return_arrival == loss_end && port_end == loss_end,
+            $sformatf("timestamp in cycle %0d, interval end in cycle %0d, both expected in cycle %0d", return_arrival,
+                      port_end, loss_end));
+
+      // One decision: the last missing interval, the loss, the return and the lock lost
+      foreach (seen_events[i])
+        if (seen_events[i].cycle >= drop_cycle)
+          $display("[%0d] event %s in cycle %0d", bus.cycle, seen_events[i].name, seen_events[i].cycle);
+      check(events_at("missing", loss_end + 4) == 1 && events_at("ref_loss", loss_end + 4) == 1 &&
+            events_at("ref_return", loss_end + 4) == 1 && events_at("lock_lost", loss_end + 4) == 1,
+            $sformatf("in cycle %0d: %0d missing, %0d ref_loss, %0d ref_return, %0d lock_lost, expected one each",
+                      loss_end + 4, events_at("missing", loss_end + 4), events_at("ref_loss", loss_end + 4),
+                      events_at("ref_return", loss_end + 4), events_at("lock_lost", loss_end + 4)));
+      check(events_from("missing", drop_cycle) == loss_count,
+            $sformatf("%0d missing intervals from the drop, expected LOSS_COUNT %0d",
+                      events_from("missing", drop_cycle), loss_count));
+      check(seen_flags.size() > 0 && seen_flags[seen_flags.size()-1].cycle == loss_end + 4 &&
+            seen_flags[seen_flags.size()-1].name == "010",
+            $sformatf("last flag change %s in cycle %0d, expected HOLDOVER alone in cycle %0d",
+                      seen_flags.size() > 0 ? seen_flags[seen_flags.size()-1].name : "none",
+                      seen_flags.size() > 0 ? seen_flags[seen_flags.size()-1].cycle : -1, loss_end + 4));
+      check(flag_changes("011") == 0 && flag_changes("001") == 0 && flag_changes("111") == 0 &&
+            flag_changes("101") == 0, "REF_LOST was set");
+      check(!bus.servo_status.locked && bus.servo_status.holdover && !bus.servo_status.ref_lost,
+            $sformatf("LOCKED %0d, HOLDOVER %0d, REF_LOST %0d after the decision, expected 0, 1 and 0",
+                      bus.servo_status.locked, bus.servo_status.holdover, bus.servo_status.ref_lost));
+      check(model.state == jd_servo_model::ACQ_FIRST, $sformatf("model in %s, expected ACQ_FIRST", model.state.name()));
+
+      // The averaged word goes to the DAC from E + 5
+      wait_until_cycle(loss_end + 400);
+      check(plant.dac_words.size() == frames_before + 1,
+            $sformatf("%0d DAC frames after the loss, expected the held word", plant.dac_words.size() - frames_before));
+      if (plant.dac_words.size() > frames_before) begin
+        $display("[%0d] held word 0x%05h started in cycle %0d, DAC_AVG before the loss 0x%05h", bus.cycle,
+                 plant.dac_words[frames_before], plant.dac_starts[frames_before] - 1, held_word);
+        check(plant.dac_words[frames_before] == 20'(held_word) && plant.dac_starts[frames_before] - 1 == loss_end + 5,
+              $sformatf("held word 0x%05h started in cycle %0d, expected 0x%05h in cycle %0d",
+                        plant.dac_words[frames_before], plant.dac_starts[frames_before] - 1, held_word, loss_end + 5));
+      end
+
+      // The first timestamp of the next interval completes the pair with the returned edge as the first one
+      wait_lock(2, 40, ok);
+      next_end = -1;
+      foreach (port_ends[i]) if (port_ends[i] > loss_end && next_end < 0) next_end = port_ends[i];
+      pair_arrival = -1;
+      foreach (ts_cycles[i]) if (ts_cycles[i] >= next_end && pair_arrival < 0) pair_arrival = ts_cycles[i];
+      $display("[%0d] next interval end in cycle %0d, second acquisition edge arrived in cycle %0d", bus.cycle,
+               next_end, pair_arrival);
+      check(servo_step_cycles.size() == 2 && servo_step_cycles[1] == pair_arrival + 4,
+            $sformatf("%0d servo steps, the second in cycle %0d, expected in cycle %0d", servo_step_cycles.size(),
+                      servo_step_cycles.size() > 1 ? servo_step_cycles[1] : -1, pair_arrival + 4));
+      expect_events("ref_loss", 1);
+      expect_events("ref_return", 1);
+      expect_events("lock_lost", 1);
+      expect_events("lock_gained", 2);
+    endtask

@@ -701,6 +701,7 @@
         "track_loss": test_track_loss();
         "off_acquiring": test_off_acquiring();
         "locked_range": test_locked_range();
+        "loss_at_end": test_loss_at_end();
         default: check(0, {"unknown test ", name});
       endcase
     endtask
