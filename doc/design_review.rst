@@ -150,7 +150,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - R4-2
      - The reference returned after a holdover and was lost again before the acquisition pair was complete, and REF_LOST stayed 0.
      - medium
-     - While HOLDOVER is set, missing intervals are counted during acquisition too, and the loss count enters holdover as it does from TRACK, with REF_LOST, the counter and the interrupt.
+     - Missing intervals are counted during acquisition too, and the loss count enters holdover as it does from TRACK, with REF_LOST, the counter and the interrupt. This first held only while HOLDOVER was set, and R4-10 extends it to every acquisition.
      - ``servo_second_loss``, ``loop_ref_loss_twice``
    * - R4-3
      - A commanded sub-second step or a write to REF_INTERVAL, SER_LATENCY, DES_LATENCY or ADDEND under a running loop was taken for a phase error, and an ADDEND write during a step with the scheduler disarmed made the step wrong.
@@ -191,7 +191,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - With the loop turned on and no reference, or after an out-of-range edge, the acquisition counted no missing intervals and REF_LOST never rose, so a dead reference input looked like a slow one.
      - medium
      - Missing intervals are counted in ACQ_WAIT and ACQ_SECOND whatever HOLDOVER is, the count is 0 when the loop becomes active, and reaching LOSS_COUNT enters HOLDOVER from any acquisition state.
-     - ``servo_cold_loss``, ``servo_first_loss``, ``servo_track_loss``, ``servo_top_cold_loss``
+     - ``servo_cold_loss``, ``servo_first_loss``, ``servo_track_loss``, ``servo_top_cold_loss``, ``servo_loss_at_end``
    * - R4-11
      - A launch refused while the earlier window was open made no NCO increment load, so the next pulse stored zeros in its head bins and the pulse after that reported them faded.
      - high
