@@ -212,6 +212,30 @@ module jd_cov_stream_mon (
   end
 endmodule
 
+// Map answer in the cycle that a hit in its slot is classified, the last cycle it can arrive
+module jd_cov_map_mon #(
+    parameter int unsigned SlotWidth = 5
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 hit_read_i,
+    input logic [SlotWidth-1:0] use_slot_i,
+    input logic                 map_answer_i,
+    input logic [SlotWidth-1:0] map_answer_slot_i
+);
+  covergroup cg_map_deadline with function sample(bit at_deadline);
+    cp_answer: coverpoint at_deadline {bins with_first_hit = {1};}
+  endgroup
+
+  cg_map_deadline map_deadline_cov = new();
+
+  always @(posedge clk_i) begin
+    if (rst_ni && hit_read_i && map_answer_i && map_answer_slot_i == use_slot_i) begin
+      map_deadline_cov.sample(1'b1);
+    end
+  end
+endmodule
+
 // Host backpressure inside and across traces, and reset in mid-trace
 module jd_cov_top_mon (
     input logic clk_i,
@@ -269,4 +293,14 @@ endmodule
 bind jd_control jd_cov_control_mon u_cov_control_mon (.*);
 bind jd_phase_demod jd_cov_demod_mon u_cov_demod_mon (.*);
 bind jd_state_streamer jd_cov_stream_mon u_cov_stream_mon (.*);
+bind jd_stream_read jd_cov_map_mon #(
+    .SlotWidth(SlotWidth)
+) u_cov_map_mon (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .hit_read_i(ro_d.read),
+    .use_slot_i(use_slot),
+    .map_answer_i(map_answer_i),
+    .map_answer_slot_i(map_answer_slot_i)
+);
 bind jd_top jd_cov_top_mon u_cov_top_mon (.*);

@@ -94,3 +94,7 @@ streamer_edge_ar_ARGS := +seed=27 +test=edge_ar
 RUNS += streamer_reset_noreinit
 streamer_reset_noreinit_BUILD := streamer
 streamer_reset_noreinit_ARGS := +seed=28 +test=reset_noreinit
+
+RUNS += streamer_map_deadline
+streamer_map_deadline_BUILD := streamer
+streamer_map_deadline_ARGS := +seed=29 +test=map_deadline

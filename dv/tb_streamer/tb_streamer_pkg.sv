@@ -190,6 +190,10 @@ package tb_streamer_pkg;
     longint berr_addr = -1;
     longint berr_from = 0;
     longint berr_until = -1;
+
+    // Write errors on every B presented in a window, [start, end) in cycles
+    longint berr_start[$];
+    longint berr_end[$];
   endclass
 
   // AXI4 subordinate with storage
@@ -284,6 +288,7 @@ package tb_streamer_pkg;
         if (job.addr == cfg.berr_addr && now >= cfg.berr_from && now < cfg.berr_until) begin
           b_resp = 2'b10;
         end
+        if (in_window(now, cfg.berr_start, cfg.berr_end)) b_resp = 2'b10;
         if (cfg.berr_per_mille > 0 && rng.chance(cfg.berr_per_mille)) b_resp = rng.chance(500) ? 2'b10 : 2'b11;
         if (!b_resp[1]) begin
           for (int beat = 0; beat < BurstBeats; beat++) begin
@@ -446,6 +451,8 @@ package tb_streamer_pkg;
     int reads_peak;
     int writes_peak;
     int ar_at_request;
+    int ar_before_hit;
+    int ar_before_stale;
     int beat_same_cycle;
     int beat_cycle_before;
 
@@ -636,6 +643,22 @@ package tb_streamer_pkg;
         "edge_ar": begin
           for (int n = 0; n < 8; n++) void'(add_pulse(1024, p10, area[0], 0));
           mcfg.hold_b = 1;
+        end
+        "map_deadline": begin
+          // Hold each B until near the next pulse's first request of its burst, answer reads in
+          // one cycle with each beat at its bin's request, and fail every write of odd pulses so
+          // the map bit of a burst changes from pulse to pulse
+          for (int n = 0; n < 14; n++) void'(add_pulse(1024, p10, area[0], 0));
+          mcfg.hold_b = 1;
+          mcfg.just_in_time = 1;
+          mcfg.rgap_per_mille = 0;
+          mcfg.arready_per_mille = 1000;
+          mcfg.lat_min = 1;
+          mcfg.lat_max = 1;
+          for (int n = 1; n + 2 < pulses.size(); n += 2) begin
+            mcfg.berr_start.push_back(pulses[n + 1].start - 32);
+            mcfg.berr_end.push_back(pulses[n + 2].start - 32);
+          end
         end
         "edge_rbeat": begin
           for (int n = 0; n < 6; n++) void'(add_pulse(2048, p10, area[0], 0));
@@ -1125,6 +1148,12 @@ package tb_streamer_pkg;
       record = data;
       if (record_tag(data) != 4'(p.seq - 1) || info.map_bit) status = REC_STALE;
       else status = REC_HIT;
+
+      // Count first records served by an AR raised the cycle before and a beat in the request cycle
+      if (bin % RecordsPerBurst == 0 && info.ar_raise == asked - 1 && info.beat_cycle[beat] == asked) begin
+        if (status == REC_STALE) ar_before_stale++;
+        else ar_before_hit++;
+      end
     endfunction
 
     // Port history of a bin for failure reports
@@ -1450,6 +1479,8 @@ package tb_streamer_pkg;
       $display("outstanding peaks: %0d reads, %0d writes", reads_peak, writes_peak);
       $display("boundaries: AR raised at t %0d, at t+1 %0d, R beat at t %0d, at t-1 %0d", ar_at_request,
                ar_at_next, beat_same_cycle, beat_cycle_before);
+      $display("first records read with the AR at t-1 and the beat at t: %0d HIT, %0d STALE", ar_before_hit,
+               ar_before_stale);
       if (exp_due.size() != 0) fail($sformatf("%0d responses never checked", exp_due.size()));
       if (reads_open != 0 || writes_open != 0) begin
         fail($sformatf("%0d reads and %0d writes still open at the end", reads_open, writes_open));
@@ -1488,6 +1519,9 @@ package tb_streamer_pkg;
           fail("AR boundary not reached");
         end
         "edge_rbeat": if (beat_same_cycle == 0 || beat_cycle_before == 0) fail("R beat boundary not reached");
+        "map_deadline": if (ar_before_hit == 0 || ar_before_stale == 0) begin
+          fail("no HIT and STALE first record with the AR raised the cycle before its request");
+        end
         "stress", "drain_sweep": if (!restarted) fail("enable was never set again after a drain");
         "drain", "reset_mid", "reset_noreinit": begin
           if (!restarted) fail("the block was never restarted");
