@@ -279,6 +279,37 @@ module jd_stream_fail_map #(
   `JD_FM_ASSERT(a_lookup_idle, !lookup_i || idle_o)
   `JD_FM_ASSERT(a_port_once, !((seq_q == SeqWrite) && lookup_q.valid))
 
+  // Every answer is the bit of a map in flops as it stood in the lookup cycle. The formal
+  // harness checks one watched bit instead, because a whole reference map has no short invariant.
+`ifndef FORMAL
+  logic [Bursts-1:0] aux_map_q;
+  logic [2:0] aux_lookup_q;
+  logic [2:0] aux_bit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aux_map_q <= '0;
+      aux_lookup_q <= '0;
+      aux_bit_q <= '0;
+    end else begin
+      aux_lookup_q <= {aux_lookup_q[1:0], lookup_i};
+      aux_bit_q <= {aux_bit_q[1:0], aux_map_q[lookup_idx_i]};
+      if (clear_i) begin
+        aux_map_q[clear_idx_i] <= 1'b0;
+      end
+      if (fail_i) begin
+        aux_map_q[fail_idx_i] <= 1'b1;
+      end
+      if (drop_i) begin
+        aux_map_q[drop_idx_i] <= 1'b1;
+      end
+    end
+  end
+
+  `JD_FM_ASSERT(a_answer_time, answer_valid_q == aux_lookup_q[2])
+  `JD_FM_ASSERT(a_answer_bit, !answer_valid_q || (answer_bit_q == aux_bit_q[2]))
+`endif
+
   `undef JD_FM_ASSERT
 `endif
 

@@ -182,22 +182,27 @@ The earliest request that can hit the slot is registered in t+3 (AR accepted in 
 Formal check
 ~~~~~~~~~~~~
 
-``dv/formal/fail_map.sby`` checks ``jd_stream_fail_map`` alone, at 128 bursts (2 words of 64 bits, kept in flops by the RAM wrapper). The harness drives drops at least 4 cycles apart, resolutions only while its registered BREADY is high, and lookups only while the map is idle. These are the write side's and read side's rules. The burst indices use bits 0 to 3 of each word, and one watched index, chosen freely and held, is compared with a reference bit that follows the rules of a map in flops. The harness checks that every lookup is answered exactly 3 cycles later with its own slot and, for the watched index, with the reference bit of the lookup cycle. The map's own assertions (queue bound, room, one resolution per cycle, sequencer on a queued entry, progress within 3 cycles, drop spacing, lookups only while idle, one port user per cycle) are part of every task.
+``dv/formal/fail_map.sby`` checks ``jd_stream_fail_map`` alone, at 128 bursts (2 words of 64 bits, kept in flops by the RAM wrapper). The harness drives drops at least 4 cycles apart, resolutions only while its registered BREADY is high, and lookups only while the map is idle. These are the write side's and read side's rules. One watched index, chosen freely and held, is compared with a reference bit that follows the rules of a map in flops, so a set wins over a clear of the same cycle. The harness checks that every lookup is answered exactly 3 cycles later with its own slot and, for the watched index, with the reference bit of the lookup cycle. The map's own assertions (queue bound, room, one resolution per cycle, sequencer on a queued entry, progress within 3 cycles, drop spacing, lookups only while idle, one port user per cycle) are part of every task.
+
+The watched bit is proved by k-induction with three invariants in the harness. The stored bit (the RAM bit, gated by its word's written flag) with the queued updates of the watched index applied in queue order equals the reference bit. In the capture state the RAM output holds the stored bit of a watched head, and in the write state the captured word does. The reach tasks keep the burst indices to bits 0 to 3 of each word, and ``map_bit`` leaves them free.
 
 =====================  =========  ==============  ===================================================
 Task                   Depth      Engine          Checks
 =====================  =========  ==============  ===================================================
+``map_bit``            unbounded  smtbmc yices,   Answer timing, slot and watched bit, the three
+                                  k-induction 8   invariants and the map's own assertions
 ``map_queue``          unbounded  smtbmc yices,   Answer timing and slot and the map's own assertions,
                                   k-induction 8   queue bound included
-``map_unit``           20         abc bmc3        All of the above and the watched bit
 ``reach_set``          20         abc bmc3        Fails as intended: the watched bit is looked up
                                                   while set
 ``reach_full``         20         abc bmc3        Fails as intended: BREADY drops
 =====================  =========  ==============  ===================================================
 
-``make formal`` runs all four, and the design model section gives their times. The watched bit is proved to depth 20 only. Its unbounded proof with abc pdr (``map_unit_prove``, run by name) was stopped undecided after about 7 minutes, and k-induction fails on it without invariants that tie the RAM and the queue to the reference bit.
+``make formal`` runs all four, and the design model section gives their times.
 
-When the drop was queued ahead of a resolution of the same cycle (a planted fault applied to a copy of the map), ``map_unit`` failed at step 14 with a wrong answer for the watched bit.
+In simulation ``a_answer_time`` and ``a_answer_bit`` check every answer against a whole map in flops, which the map keeps for its assertions only. The formal harness leaves that map out (it is not read with ``FORMAL`` defined), because it has no invariant of a few lines.
+
+When the drop was queued ahead of a resolution of the same cycle (a planted fault applied to a copy of the map), ``map_bit`` failed in its base case at step 5, on the invariant of the queued bit. The same copy passed ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_stress`` and ``streamer_dr3_awready`` with ``a_answer_bit`` in place, so none of these runs makes a drop and a resolution of one burst in the same cycle.
 
 Timing
 ------
@@ -262,6 +267,8 @@ a_resolve_room                          A resolution reaches the map only with r
 a_resolve_one                           A resolution never both sets and clears
 a_lookup_idle                           A map lookup only when no update is waiting
 a_port_once                             A lookup and a sequencer write never meet on the map RAM
+a_answer_time                           Every lookup answered exactly 3 cycles later (simulation only)
+a_answer_bit                            Every answer equal to a map in flops in the lookup cycle (simulation only)
 a_map_in_time                           A hit takes its slot's map bit only after the lookup has answered
 a_map_one_lookup                        One lookup per slot at a time
 ======================================  ==================================================================

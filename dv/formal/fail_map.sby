@@ -1,14 +1,12 @@
 [tasks]
-map_unit
-map_unit_prove
+map_bit
 map_queue
 reach_set
 reach_full
 
 [options]
-map_unit: mode bmc
-map_unit: depth 20
-map_unit_prove: mode prove
+map_bit: mode prove
+map_bit: depth 8
 map_queue: mode prove
 map_queue: depth 8
 reach_set: mode bmc
@@ -22,15 +20,13 @@ reach_full: vcd off
 multiclock off
 
 [engines]
-map_unit: abc bmc3
-map_unit_prove: abc pdr
+map_bit: smtbmc yices
 map_queue: smtbmc yices
 reach_set: abc bmc3
 reach_full: abc bmc3
 
 [script]
-map_unit: read_slang -D FORMAL -U SYNTHESIS --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
-map_unit_prove: read_slang -D FORMAL -U SYNTHESIS --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
+map_bit: read_slang -D FORMAL -U SYNTHESIS -D INDUCTION --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
 map_queue: read_slang -D FORMAL -U SYNTHESIS -D QUEUE_ONLY --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
 reach_set: read_slang -D FORMAL -U SYNTHESIS -D REACH_SET --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv
 reach_full: read_slang -D FORMAL -U SYNTHESIS -D REACH_FULL --top jd_fail_map_formal jd_ram_sp.sv jd_stream_fail_map.sv jd_fail_map_formal.sv

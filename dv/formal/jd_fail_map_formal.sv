@@ -84,9 +84,11 @@ module jd_fail_map_formal (
       if (lookup_i) assume (idle);
       assume (watch_idx_i == watch_q);
 
+`ifndef INDUCTION
       // Use bits 0 to 3 of both words, which keeps neighbours in one word and two words
       assume (drop_idx_i[5:2] == '0 && resolve_idx_i[5:2] == '0);
       assume (lookup_idx_i[5:2] == '0 && watch_idx_i[5:2] == '0);
+`endif
     end else begin
       assume (!drop_i && !resolve_i && !lookup_i);
     end
@@ -119,6 +121,34 @@ module jd_fail_map_formal (
     end
   end
 
+  // Map bit of the watched burst as the RAM and the update queue hold it
+  // The RAM holds the bit of every update already written, and the queue, in order, the rest.
+  localparam int Depth = 4;
+  localparam int PositionWidth = 6;
+  localparam logic [1:0] SeqCapture = 2'd1;
+  localparam logic [1:0] SeqWrite = 2'd2;
+
+  logic watch_word;
+  logic [PositionWidth-1:0] watch_position;
+  logic stored_bit;
+  logic queued_bit;
+  logic [2:0] entry;
+
+  assign watch_word = watch_idx_i[IndexWidth-1];
+  assign watch_position = watch_idx_i[PositionWidth-1:0];
+  assign stored_bit = u_dut.written_q[watch_word]
+                      && u_dut.u_ram.g_flops.mem_q[watch_word][watch_position];
+
+  always_comb begin
+    queued_bit = stored_bit;
+    for (int i = 0; i < Depth; i++) begin
+      entry = u_dut.head_q + 3'(i);
+      if (3'(i) < u_dut.count && u_dut.queue_q[entry[1:0]].idx == watch_idx_i) begin
+        queued_bit = u_dut.queue_q[entry[1:0]].set;
+      end
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
@@ -129,6 +159,19 @@ module jd_fail_map_formal (
 `ifndef QUEUE_ONLY
       // The answer is the bit that a map in flops would give in the lookup cycle
       if (exp_watched_q[Latency-1]) assert (answer_bit == exp_bit_q[Latency-1]);
+`ifdef INDUCTION
+      // The queue and the RAM together hold the reference bit
+      assert (queued_bit == ref_q);
+
+      // The word in the sequencer holds the stored bit of a watched head
+      if (u_dut.seq_q == SeqCapture && u_dut.head_word == watch_word
+          && u_dut.written_q[watch_word]) begin
+        assert (u_dut.ram_rdata[watch_position] == stored_bit);
+      end
+      if (u_dut.seq_q == SeqWrite && u_dut.head_word == watch_word) begin
+        assert (u_dut.word_q[watch_position] == stored_bit);
+      end
+`endif
 `endif
 
 `ifdef REACH_SET

@@ -32,8 +32,7 @@ declare -A file_of=(
   [map]=streamer_map.sby
   [reach_hit]=streamer_map.sby
   [reach_map_stale]=streamer_map.sby
-  [map_unit]=fail_map.sby
-  [map_unit_prove]=fail_map.sby
+  [map_bit]=fail_map.sby
   [map_queue]=fail_map.sby
   [reach_set]=fail_map.sby
   [reach_full]=fail_map.sby
@@ -47,11 +46,11 @@ declare -A file_of=(
 # Tasks that fail on a listed known issue: a counterexample is reported as XFAIL, and any other
 # outcome than a counterexample or a pass is still a failure
 declare -A known_issue=()
-# Leave out the tasks that are run only by name: the unbounded pdr proofs (map_unit_prove,
-# time_base_prove, once_prove), the short-pulse streamer harness, and the exactly-once proof with
+# Leave out the tasks that are run only by name: the unbounded pdr proofs (time_base_prove,
+# once_prove), the short-pulse streamer harness, and the exactly-once proof with
 # its reach task (once, reach_once), which do not finish within the limit. The longest go first.
 order=(bounds time_base_late time_base sanity_writes once_tight reach_rollover sanity_reads
-  reach_step_back reach_late_step map_unit map_queue reach_set reach_full)
+  reach_step_back reach_late_step map_bit map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else
