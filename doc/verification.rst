@@ -67,7 +67,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``top_corners``
      - A bin faded to zero in both polarizations and a latency burst longer than the prefetch.
    * - ``streamer_*``
-     - The streamer alone: order and exactly-once over random pulses, latency bursts, DR-3, DR-12, superseded writes, R errors, reinitialized pulses, drain, reset in mid-traffic, write data before the address, throughput over four full pulses, random stress, and the cases found by the protocol models.
+     - The streamer alone: order and exactly-once over random pulses, latency bursts, DR-3, DR-12, superseded writes, R errors, reinitialized pulses, drain, reset in mid-traffic, write data before the address, throughput over four full pulses, random stress, the cases found by the protocol models, and reads whose failed-write bit arrives in the cycle that their first record is classified (``streamer_map_deadline``).
    * - ``converter``
      - Ramp and PRBS checkers lock, count injected errors and raise IRQ TP_ERR; full-scale codes overrange every in-window bin in CNT_OVERRANGE and in the trailer.
    * - ``launch_subbin_step``
@@ -225,7 +225,7 @@ Exclusions
 Cover points
 ~~~~~~~~~~~~
 
-The cover points of the verification plan are covergroups, because ``get_coverage()`` returns 0 under Verilator the report reads their bins from the data files. Covergroups in ``dv/env/jd_coverage.svh`` sample the received traces in the scoreboard and the servo model's state in ``tb_servo``. Monitors in ``dv/coverage/jd_cov_monitors.sv`` are bound to the ports of the control unit, the phase demodulator, the state streamer and the top level in every bench that contains them.
+The cover points of the verification plan are covergroups, because ``get_coverage()`` returns 0 under Verilator the report reads their bins from the data files. Covergroups in ``dv/env/jd_coverage.svh`` sample the received traces in the scoreboard and the servo model's state in ``tb_servo``. Monitors in ``dv/coverage/jd_cov_monitors.sv`` are bound to the ports of the control unit, the phase demodulator, the state streamer and the top level, and to the map lookup of the streamer's read side, in every bench that contains them.
 
 .. list-table::
    :header-rows: 1
@@ -241,6 +241,8 @@ The cover points of the verification plan are covergroups, because ``get_coverag
      - Streamer-invalidated (late) bins per trace (none, 1 to 31, 32 or more), faded bins and samples lost to the host.
    * - ``cg_read_latency``, ``cg_stream_event``
      - Read latency from AR to the first R beat below 200 ns, in the lower and upper half of 200 ns to 1.5 us, and beyond, and late, skipped, stale and dropped events.
+   * - ``cg_map_deadline``
+     - A failed-write map answer that arrives in the cycle in which the first hit in its prefetch slot is classified, the latest that the read side can produce. The read-out takes the bit two stages later, which is the margin of one cycle that the state streamer design states.
    * - ``cg_apply_reject``
      - Every APPLY rejection reason and every ARM refusal reason, as software reads them in APPLY_STATUS, and an ARM refused with reason 0.
    * - ``cg_servo_state``
@@ -258,10 +260,12 @@ The cover points of the verification plan are covergroups, because ``get_coverag
 
 A bin at zero fails ``make coverage`` unless ``dv/coverage/known_zero.txt`` lists it with its reason.
 
+Of the streamer runs, only ``streamer_map_deadline`` hits ``cg_map_deadline``. It holds each B response until close to the next pulse's request for the first bin of its burst, with the release swept over 32 cycles, answers each read one cycle after its AR with every beat in the cycle of its bin's request, and fails every write of the odd pulses, so that a burst's failed-write bit changes from pulse to pulse. It requires at least one HIT and one STALE first record whose AR was raised in the cycle before the request. In a copy of the RTL whose map answers two cycles late (a planted fault in that copy only), the run stops on ``a_map_in_time``, while ``streamer_edge_ar``, ``streamer_edge_rbeat``, ``streamer_order`` and ``streamer_stress`` pass.
+
 Protocol models and formal
 --------------------------
 
-``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the SymbiYosys proofs of the state streamer, its failed-write map and the time base, at small sizes set by parameters of the same RTL. The map's queue bound is proved unbounded by k-induction, and the other tasks are bounded, with each depth stated. A task that fails, stays undecided, times out or leaves no result fails the target. Every proved property also runs in simulation as a concurrent assertion, in the streamer's RTL and, for the time base, in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. The streamer model section of the design document gives the sizes, properties, engines, depths, results and times.
+``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the SymbiYosys proofs of the state streamer, its failed-write map and the time base, at small sizes set by parameters of the same RTL. The failed-write map's queue bound and its answers are proved without a depth bound by k-induction, and so are the time base's properties under two assumptions that the design document states. The streamer tasks are bounded, with each depth stated. A task that fails, stays undecided, times out or leaves no result fails the target, except a counterexample on a task listed as a known issue: the time base task with every write rule of the control fails that way. Every proved property also runs in simulation as a concurrent assertion, in the streamer's and the map's RTL and, for the time base, in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. The streamer model section of the design document gives the sizes, properties, engines, depths, results and times.
 
 The streamer is proved to read and write every record exactly once under the bounds for exactly-once service in the state streamer section of the interface specification, at its small configuration and to depth 312, which covers a reinitialized pulse and the pulse after it. That task takes longer than the CI limit of a task and is run by name, and ``make formal`` runs only its check that the properties fail below the period bound. In simulation the same property is checked by ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds. It watches the memory side and checks only while every bound has held since reset and ENABLE has stayed high, so at the end of each run it prints whether the bounds were kept and how many responses it checked. A run that breaks a bound on purpose is checked only up to that point.
 

@@ -93,9 +93,9 @@ The models do not contain record data, addresses or the state base, so a change 
 Formal proofs of the RTL
 ------------------------
 
-``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480, the time that CI gives the whole target). It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script, and none is listed now. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
+``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480, the time that CI gives the whole target). It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script, and ``time_base`` is listed now (see below). You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
 
-The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness. The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only.
+The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness. The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only. The time base's script reads the RTL without ``FORMAL``, because several of the time base's assertions are sequences, so its harness states the invariants that its proof needs itself.
 
 Harnesses
 ~~~~~~~~~
@@ -125,12 +125,33 @@ The harness checks these properties:
 
 The words of the four small RAMs start at zero in this harness (a ``setundef`` command in the script). Their contents only decide between HIT and STALE, which no property here tells apart, and a free start would pull every word into each step of the proof. The script reads the RTL without ``FORMAL``, so the RTL's own assertions are not part of these tasks, which keeps the W data out of the proof. They are proved with ``bounds``. The same exactly-once property runs in simulation as ``a_once_read``, ``a_once_no_late`` and ``a_once_no_drop`` in ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds of the interface specification. The module also watches the memory side, checks only while every bound has held since reset, ``enable_i`` has stayed high and a reinitialized pulse has started, and prints at the end of a run whether the bounds were kept and how many responses it checked.
 
-The map harness (``fail_map.sby``) is described in the failed-write map part of the state streamer design. The time base harness (``time_base.sby``, module ``jd_time_base_formal``) drives ``jd_time_base`` on its ports at the product addend (1 ns + 0xE000_0000 in 2^-32 ns) and a REF_INTERVAL of 1,000 ns. Servo step requests are free in every cycle, and software requests are held until taken, as the control holds them. It checks that the nanoseconds stay below 10^9 and that the time never decreases, except in the cycle that ``step_o`` names seven cycles ahead and at the wrap of the seconds. The same two properties run in simulation as ``a_tb_ns_range`` and ``a_tb_forward`` in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``.
+The map harness (``fail_map.sby``) is described in the failed-write map part of the state streamer design.
+
+The time base harness (``time_base.sby``, module ``jd_time_base_formal``) drives ``jd_time_base`` through a model of the control unit's registers. In any cycle it can start an APB write of free data to ADDEND_NS, ADDEND_FRAC, REF_INTERVAL, the two latencies, PPS_WIDTH, the step registers, CMD.STEP or SERVO_CTRL.LOOP_EN, and servo step requests with free fields are possible in any cycle. The registers start with any value that the rules allow. The control's write rules from the registers and timing sections of the interface specification are assumptions, or for the refusals a model of the control's decision, each named in the harness after its rule:
+
+- One transfer at a time, a setup cycle and then an access cycle, and an accepted write reaches ``tb_regs_i`` in the cycle after its access cycle.
+- A write to ADDEND_NS or ADDEND_FRAC is refused when STATUS.STEP_BUSY (``step_busy_o`` or a held software request) or LOOP_EN is 1 in its setup cycle. A write to REF_INTERVAL or a latency is refused when LOOP_EN is 1. CMD.STEP is refused when STATUS.STEP_BUSY is 1, or when LOOP_EN is 1 and the step is not of whole seconds.
+- An accepted CMD.STEP is held on ``sw_step_i`` until the time base takes it.
+- ADDEND lies from 1 ns to below 8 ns, and the step registers are not written while STATUS.STEP_BUSY is 1.
+- A servo step comes only in a cycle after one with LOOP_EN at 1.
+
+The rule that refuses the addend and latency writes while the scheduler is armed is left out, which only allows more writes. REF_INTERVAL takes any value, because the time does not depend on it. The harness checks four properties:
+
+- The nanoseconds stay below 10^9.
+- The time never decreases, except in the cycle that ``step_o`` names seven cycles ahead and at the wrap of the seconds.
+- A forward step (seconds and nanoseconds not negative, seconds below 2^46) never moves the time back.
+- In the cycle after the time base loads a step or a resynchronization, the time is the time of the cycle before plus the addend that the counting rule gives, plus the step that ``step_o`` named (zero for a resynchronization), as in the time steps table of the interface specification.
+
+The same properties run in simulation as ``a_tb_ns_range``, ``a_tb_forward``, ``a_tb_forward_step`` and ``a_tb_count`` in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. ``a_tb_count`` is stronger than the last formal property: it checks the counting rule in every cycle from the seventh after reset, on the time as one number of 2^-32 ns.
+
+With every rule above, ``time_base`` fails at step 70, and the script lists it as a known issue. In the counterexample the resynchronization that leaving reset starts begins in the setup cycle of an ADDEND_FRAC write. STATUS.STEP_BUSY is still 0 in that cycle, so the control takes the write. The resynchronization predicts the time at its cycle J from the addend that it sampled when it started, while the counter uses the new addend four cycles after the write, so at J the time moves back by 59 times the increase of the addend, with no step notice. Any sequence that starts in the setup or access cycle of an accepted addend write meets the same fault: the reset resynchronization, one started by a REF_INTERVAL or SER_LATENCY write just before, or a servo step in the cycle after LOOP_EN is cleared. A software or servo step taken in the three cycles after the access cycle, before the new addend has reached the third delay register, also runs on the old addend, and its J then misses T(J-1) + A + Δ. That second case follows from the RTL and was not run as a separate task.
+
+``time_base_prove`` and ``time_base_exact`` prove the four properties without a depth bound by k-induction, under two further assumptions that are not control rules. No sequence starts in the setup or access cycle of an accepted addend write or in the three cycles after its access cycle, which leaves out the fault above. The fraction of ADDEND is 0, 1, 0xE000_0000 (the product) or 0xFFFF_FFFF, while ADDEND_NS takes every value from 1 to 7. Every other register, the step amounts and the times are free. The harness adds invariants: the carry, top-block and next-second flags of the counter, the addend delay registers against the register's history, the time since a sequence's snapshot as the number of cycles times the addend, and each stage of the step sequence (fraction sum and carries, nanosecond sum and its reduction below 10^9, seconds, top-block flag) as a flat sum of the snapshot, the step and 64 addends. ``time_base_prove`` proves the invariants and the first three properties. ``time_base_exact`` assumes them and proves the fourth, which is sound because the first task proves them for every reachable state under the same assumptions, and it keeps each task below three minutes (as one task they took 341 s in an earlier run). In a copy of the RTL in which the step sequence adds the fraction of 32 addends instead of 64 (a planted fault in that copy only), a bounded run with the assumptions of ``time_base_prove`` fails at step 70, where only the fourth property can fail, and ``time_base_prove`` fails its induction step on an invariant of the step sequence. The first three properties alone do not see that fault, because its error is smaller than one addend.
 
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of 10 to 15, which took 227 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
+The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of 10 to 15, which took 227 s of wall time. The map and time base rows are from a later run of those tasks alone with ``bash dv/formal/run.sh DIR TASK...`` and ``FORMAL_JOBS=3``, at a load average of about 15, which took 164 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
 
 ========================  ===========================  ==========  ==================================  ==========
 Task                      Engine                       Depth       Result                              Time
@@ -139,20 +160,19 @@ Task                      Engine                       Depth       Result       
 ``sanity_reads``          abc bmc3                     90          fails at step 21 as intended        44 s
 ``sanity_writes``         abc bmc3                     90          fails at step 80 as intended        146 s
 ``once_tight``            abc bmc3                     160         fails at step 123 as intended       35 s
+``map_bit``               smtbmc yices, k-induction    unbounded   pass                                13 s
 ``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
-``map_unit``              abc bmc3                     20          pass                                10 s
-``reach_set``             abc bmc3                     20          fails as intended                   3 s
+``reach_set``             abc bmc3                     20          fails as intended                   2 s
 ``reach_full``            abc bmc3                     20          fails as intended                   2 s
-``time_base``             abc bmc3                     72          pass                                9 s
-``time_base_late``        abc bmc3                     140         pass                                17 s
-``reach_step_back``       abc bmc3                     72          fails as intended                   11 s
-``reach_rollover``        abc bmc3                     72          fails as intended                   9 s
-``reach_late_step``       abc bmc3                     140         fails as intended                   19 s
+``time_base``             abc bmc3                     75          fails at step 70, known issue       44 s
+``time_base_prove``       smtbmc yices, k-induction    unbounded   pass                                164 s
+``time_base_exact``       smtbmc yices, k-induction    unbounded   pass                                151 s
+``reach_step_back``       abc bmc3                     75          fails as intended                   22 s
+``reach_rollover``        abc bmc3                     75          fails as intended                   43 s
+``reach_addend``          abc bmc3                     80          fails as intended                   3 s
 ========================  ===========================  ==========  ==================================  ==========
 
-The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, a backward step, a nanosecond rollover and a step after the reset resynchronization in the time base. ``once_tight`` runs the exactly-once harness with a period of 112 cycles, below the bound of 123, and fails at step 123, where the first bin of the second pulse is answered LATE. It shows that the exactly-once properties can fail and that the period bound is needed.
-
-``time_base`` lets every request through from the first cycle after reset, so it covers a step requested with the reset resynchronization (its J is about cycle 68) and requests held while that resynchronization runs. ``time_base_late`` sends the first request 70 cycles after reset, when the reset resynchronization has ended, and ``reach_late_step`` shows that the step of such a request takes effect within its depth. A second step whose J falls after about cycle 131, for example one taken at the end of a step made at reset exit, is beyond both depths. At depth 140 without the late start the task had not finished step 134 after about 2 minutes. Neither task restricts the step amount. Two faults that the first form of this harness found were fixed in the time base: an out-of-range request taken at reset exit set the time back to 0, and a step of close to 10^9 ns taken close to 9 s
+The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, and under the assumptions of ``time_base_prove`` a backward step (step 70), a nanosecond rollover (step 71) and a written addend reaching the counter (step 75) in the time base. The time base reach tasks leave out the other properties. ``once_tight`` runs the exactly-once harness with a period of 112 cycles, below the bound of 123, and fails at step 123, where the first bin of the second pulse is answered LATE. It shows that the exactly-once properties can fail and that the period bound is needed.
 
 The exactly-once proof is run only by name, because it takes longer than the time limit of a task:
 
@@ -166,13 +186,13 @@ Task               Engine       Depth      Result                               
 
 Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response. ``once`` took 577 s alone and 799 s with one other task beside it, and the other two times were taken with one other task beside them. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
 
-Other tasks are run only by name as well: ``map_unit_prove`` (abc pdr on the watched bit) was stopped undecided after about 7 minutes at frame 20, ``time_base_prove`` (abc pdr) was stopped undecided at a 600 s limit, and the short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
+The short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) is run only by name as well. It was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every streamer and time base proof is bounded, so a fault that needs more cycles than the depth is not found. At depth 90 the streamer harness covers the reads of one pulse, the AW of the first burst and its first W beats, but not its B, and its outstanding bounds of 4 are asserted but hardly approached. Depth 100 reaches the B, but it took from 255 s to over 480 s on the loaded machine, which does not fit the CI time. No write can be dropped within that depth, so the rule that every burst not written is counted as dropped is checked only in simulation. The short-pulse harness, which checks order over four pulses, every response status, the read-after-write interlock and the map bit, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
+Every streamer proof is bounded, so a fault that needs more cycles than the depth is not found. At depth 90 the streamer harness covers the reads of one pulse, the AW of the first burst and its first W beats, but not its B, and its outstanding bounds of 4 are asserted but hardly approached. Depth 100 reaches the B, but it took from 255 s to over 480 s on the loaded machine, which does not fit the CI time. No write can be dropped within that depth, so the rule that every burst not written is counted as dropped is checked only in simulation. The short-pulse harness, which checks order over four pulses, every response status, the read-after-write interlock and the map bit, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
 
 The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts, a drain, a reset and a drop forced by the memory side are not part of it. It starts the small RAMs at zero and does not include the RTL's own assertions. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
 
-The time base harness holds the registers at the product addend, a REF_INTERVAL of 1,000 ns and a SER_LATENCY of 0, so changes of ADDEND, REF_INTERVAL or SER_LATENCY and the resynchronizations they start are not covered, and neither are the reference phase and the output PPS. The failed-write map's queue bound is unbounded, and its watched bit is proved to depth 20 only.
+The time base is proved only when no sequence starts in the setup or access cycle of an accepted addend write or in the three cycles after it, which leaves out the known issue above, and only for four values of the addend's fraction. Before the fourth property was added, k-induction with every fraction free gave no result in 10 to 13 minutes at depths 8 and 10 with yices and at depth 8 with bitwuzla, and with the top four bits and bit 0 of the fraction free it gave none in about 9 minutes. A bounded run with every fraction free found the counterexample of ``time_base`` at step 70 in 179 s. The reference phase, the output PPS and the scheduler's ARMED rule are not part of the harness. The failed-write map's queue bound and its watched bit are proved without a depth bound.

@@ -38,19 +38,21 @@ declare -A file_of=(
   [reach_full]=fail_map.sby
   [time_base]=time_base.sby
   [time_base_prove]=time_base.sby
-  [time_base_late]=time_base.sby
+  [time_base_exact]=time_base.sby
   [reach_step_back]=time_base.sby
   [reach_rollover]=time_base.sby
-  [reach_late_step]=time_base.sby
+  [reach_addend]=time_base.sby
 )
 # Tasks that fail on a listed known issue: a counterexample is reported as XFAIL, and any other
 # outcome than a counterexample or a pass is still a failure
-declare -A known_issue=()
-# Leave out the tasks that are run only by name: the unbounded pdr proofs (time_base_prove,
-# once_prove), the short-pulse streamer harness, and the exactly-once proof with
-# its reach task (once, reach_once), which do not finish within the limit. The longest go first.
-order=(bounds time_base_late time_base sanity_writes once_tight reach_rollover sanity_reads
-  reach_step_back reach_late_step map_bit map_queue reach_set reach_full)
+declare -A known_issue=(
+  [time_base]="a sequence that starts in the setup or access cycle of an accepted ADDEND write, or up to three cycles after it, runs on the old addend"
+)
+# Leave out the tasks that are run only by name: the unbounded pdr proof once_prove, the
+# short-pulse streamer harness, and the exactly-once proof with its reach task (once, reach_once),
+# which do not finish within the limit. The longest go first.
+order=(bounds time_base_prove time_base_exact sanity_writes reach_addend once_tight reach_rollover
+  sanity_reads reach_step_back time_base map_bit map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else
