@@ -195,4 +195,4 @@ Every streamer proof is bounded, so a fault that needs more cycles than the dept
 
 The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts, a drain, a reset and a drop forced by the memory side are not part of it. It starts the small RAMs at zero and does not include the RTL's own assertions. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
 
-The time base is proved only when no sequence starts in the setup or access cycle of an accepted addend write or in the three cycles after it, which leaves out the known issue above, and only for four values of the addend's fraction. Before the fourth property was added, k-induction with every fraction free gave no result in 10 to 13 minutes at depths 8 and 10 with yices and at depth 8 with bitwuzla, and with the top four bits and bit 0 of the fraction free it gave none in about 9 minutes. A bounded run with every fraction free found the counterexample of ``time_base`` at step 70 in 179 s. The reference phase, the output PPS and the scheduler's ARMED rule are not part of the harness. The failed-write map's queue bound and its watched bit are proved without a depth bound.
+The time base is proved only when no sequence starts in the setup or access cycle of an accepted addend write or in the three cycles after it, which leaves out the known issue above, and only for four values of the addend's fraction. Before the fourth property was added, k-induction with every fraction free gave no result in 10 to 13 minutes at depths 8 and 10 with yices and at depth 8 with bitwuzla, and with the top four bits and bit 0 of the fraction free it gave none in about 9 minutes. With every fraction free and the product of count and addend replaced by one invariant for each count value, ``time_base_prove`` gave no result in 11 minutes. A bounded run with every fraction free found the counterexample of ``time_base`` at step 70 in 179 s. The reference phase, the output PPS and the scheduler's ARMED rule are not part of the harness, and reset is applied only at the start. The failed-write map's queue bound and its watched bit are proved without a depth bound.
