@@ -19,8 +19,8 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 GOALS := $(or $(MAKECMDGOALS),all)
 WITH_TEST := $(filter test all,$(GOALS))
 
-# Build the benches for make test with line, branch and covergroup coverage. Every other goal
-# builds without it unless COVERAGE=1 is given. The mutant copies take the setting of the command
+# Build the benches for make test and make run-NAME with line, branch and covergroup coverage.
+# Every other goal builds without it unless COVERAGE=1 is given. The mutant copies take the setting of the command
 # that runs them, so that their unchanged files come from the compiler cache.
 COVERAGE ?= $(if $(WITH_TEST)$(filter run-%,$(GOALS)),1,0)
 # Split the generated functions, because the one that registers the coverage points of the
@@ -50,7 +50,8 @@ endif
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test coverage model formal synth pnr mutants clean"
+	@echo "targets: lint elab test coverage model formal synth pnr pnr-summary gate-reset gate-smoke gate-e2e mutants clean"
+	@echo "runs: make run-NAME, for example make -j2 run-top_smoke run-regs_top"
 	@echo "coverage: merge and report the coverage data of the last make test (make test coverage)"
 
 # Test runs: each dv/mk/*.mk fragment adds to BUILDS and RUNS
@@ -172,7 +173,7 @@ pnr:
 GATE_NETLIST := $(BUILD)/syn/jd_top/results/asap7/jd_top/base/1_2_yosys.v
 
 pnr-summary:
-	python3 syn/pnr_summary.py $(BUILD)/syn
+	python3 syn/pnr_summary.py $(BUILD)/syn $(JD_DESIGN)
 
 gate-reset:
 	bash syn/gate.sh reset $(GATE_NETLIST) $(BUILD)/gate/reset

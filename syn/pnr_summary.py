@@ -69,7 +69,7 @@ def summarize(build, unit):
 
 
 def main():
-    if len(sys.argv) < 2:
+    if len(sys.argv) < 2 or sys.argv[1] in ("-h", "--help"):
         print("usage: pnr_summary.py BUILD_SYN_DIR [UNIT ...]")
         return 2
     build = Path(sys.argv[1])

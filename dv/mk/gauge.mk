@@ -20,8 +20,8 @@ hostbp_BUILD := gauge
 hostbp_ARGS := +seed=24 +test=hostbp +max_cycles=300000
 
 # DR-8 asks for 10^4 quiet pulses (5.3e7 cycles, 12 to 18 minutes each here), which does not fit the
-# test budget. The listed runs take 2,000 quiet pulses, a known issue. The _long runs take the full
-# 10^4 and are run by name only (make run-dr8_k10_long).
+# test budget. The listed runs take 2,000 quiet pulses, and the _long runs take the full 10^4 and are
+# run by name only (make run-dr8_k10_long), with a wall-clock limit of 90 minutes.
 RUNS += dr8_k10
 dr8_k10_BUILD := gauge
 dr8_k10_TIMEOUT := 3000
@@ -35,9 +35,11 @@ dr8_k16_ARGS := +seed=26 +test=dr8 +hp_k=16 +pulses=2000 +max_cycles=12000000
 dr8_k16_POST := python3 dv/scripts/check_highpass.py $$dir/$$name
 
 dr8_k10_long_BUILD := gauge
+dr8_k10_long_TIMEOUT := 5400
 dr8_k10_long_ARGS := +seed=25 +test=dr8 +hp_k=10 +pulses=10000 +max_cycles=56000000
 dr8_k10_long_POST := python3 dv/scripts/check_highpass.py $$dir/$$name
 
 dr8_k16_long_BUILD := gauge
+dr8_k16_long_TIMEOUT := 5400
 dr8_k16_long_ARGS := +seed=26 +test=dr8 +hp_k=16 +pulses=10000 +max_cycles=56000000
 dr8_k16_long_POST := python3 dv/scripts/check_highpass.py $$dir/$$name
