@@ -151,8 +151,39 @@ module jd_state_streamer #(
 
   assign idle_o = idle_q;
 
-  // Assertions, left out of the formal harnesses, whose front end takes no loop over a memory
+  // Assertions
 `ifndef SYNTHESIS
+  `define JD_SS_ASSERT(name, expr) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (expr)) \
+    else $error("%m: %s", `"name`");
+
+  // Each slot that waits for its map bit has one lookup in the map's stages
+  logic [Slots-1:0] aux_in_map;
+  logic aux_map_distinct;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      aux_in_map[s] = (u_fail_map.lookup_q.valid && (u_fail_map.lookup_q.slot == SlotWidth'(s))) ||
+          (u_fail_map.probe_q.valid && (u_fail_map.probe_q.slot == SlotWidth'(s))) ||
+          (u_fail_map.answer_valid_q && (u_fail_map.answer_slot_q == SlotWidth'(s)));
+    end
+    aux_map_distinct = !(u_fail_map.lookup_q.valid && u_fail_map.probe_q.valid &&
+                         (u_fail_map.lookup_q.slot == u_fail_map.probe_q.slot)) &&
+        !(u_fail_map.lookup_q.valid && u_fail_map.answer_valid_q &&
+          (u_fail_map.lookup_q.slot == u_fail_map.answer_slot_q)) &&
+        !(u_fail_map.probe_q.valid && u_fail_map.answer_valid_q &&
+          (u_fail_map.probe_q.slot == u_fail_map.answer_slot_q));
+  end
+
+  `JD_SS_ASSERT(a_map_wait, u_read.aux_map_wait_q == aux_in_map)
+  `JD_SS_ASSERT(a_map_distinct, aux_map_distinct)
+
+  // B responses and discards are granted only with room in the map's queue
+  `JD_SS_ASSERT(a_map_room, u_write.b_ready_q == u_fail_map.room_q)
+
+  `undef JD_SS_ASSERT
+
+  // Left out of the formal harnesses, whose front end takes no loop over a memory
 `ifndef FORMAL
   // Pulse n's attempt for the burst has been made and is no longer in the write queue
   logic ar_issue;

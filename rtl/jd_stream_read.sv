@@ -639,6 +639,8 @@ module jd_stream_read
 
   // Fixed response latency
   `JD_SR_ASSERT(a_rsp_latency, rsp_q.valid == aux_req_pipe_q[RecReadLatency-1])
+  `JD_SR_ASSERT(a_pipe_valid, {rsp7_q.valid, rsp6_q.valid, ro5_q.valid, ro4_q.valid, ro3_q.valid,
+                               ro2_q.valid, req_q.valid} == aux_req_pipe_q[RecReadLatency-2:0])
 
   // Every bin not served from memory counted with its response
   `JD_SR_ASSERT(a_late_counted, late_q == (rsp_q.valid && (rsp_q.status == REC_LATE)))
@@ -682,6 +684,48 @@ module jd_stream_read
 
   `JD_SR_ASSERT(a_map_in_time, !ro3_q.read || !aux_wait3_q)
   `JD_SR_ASSERT(a_map_one_lookup, !issue || !aux_map_wait_q[alloc_slot])
+
+  // Sequence links of the read pointer, and a burst in arrival only for an issued read
+  `JD_SR_ASSERT(a_rd_links, !rd_valid_q || (rd_prev_seq_q == rd_seq_q - SeqWidth'(1'b1)) &&
+                (rd_next_seq_q == rd_seq_q + SeqWidth'(1'b1)))
+  `JD_SR_ASSERT(a_arr_beat, (arr_beat_q == '0) || (arr_ptr_q != alloc_ptr_q))
+
+  // The read pointer is past the last read issued and past every bin asked for in its pulse,
+  // except on a reinitialized pulse, which may reuse the number of a pulse read ahead before a drain
+  logic [SeqWidth-1:0] aux_issue_dist;
+  logic [SeqWidth-1:0] aux_asked_dist;
+
+  assign aux_issue_dist = rd_seq_q - aux_issue_seq_q;
+  assign aux_asked_dist = rd_seq_q - aux_asked_seq_q;
+
+  `JD_SR_ASSERT(a_read_next, !aux_issued_q || rd_reinit_q || ((aux_issue_dist == '0) ?
+                (rd_burst_q > aux_issue_burst_q) : !aux_issue_dist[SeqWidth-1]))
+  `JD_SR_ASSERT(a_asked_next, !(rd_valid_q && !rd_reinit_q && aux_asked_q && (aux_asked_dist == '0)) ||
+                (rd_burst_q > count_t'(aux_asked_burst_q)))
+
+  // The newest slot holds the last read issued, and slots ascend from the use pointer
+  logic [SlotWidth-1:0] aux_last_slot;
+  logic [SlotWidth-1:0] aux_next_slot;
+  logic [TagWidth-1:0] aux_last_seq;
+  burst_t aux_last_burst;
+  logic [TagWidth-1:0] aux_next_seq;
+  burst_t aux_next_burst;
+  logic [TagWidth-1:0] aux_slot_dist;
+
+  assign aux_last_slot  = alloc_slot - SlotWidth'(1'b1);
+  assign aux_next_slot  = use_slot + SlotWidth'(1'b1);
+  assign aux_last_seq   = slot_seq_q[aux_last_slot];
+  assign aux_last_burst = slot_burst_q[aux_last_slot];
+  assign aux_next_seq   = slot_seq_q[aux_next_slot];
+  assign aux_next_burst = slot_burst_q[aux_next_slot];
+  assign aux_slot_dist  = aux_next_seq - aux_use_seq;
+
+  `JD_SR_ASSERT(a_slot_none, aux_issued_q ||
+                ((alloc_ptr_q == '0) && (use_ptr_q == '0) && (arr_ptr_q == '0)))
+  `JD_SR_ASSERT(a_slot_last, !aux_issued_q || ((aux_last_seq == aux_issue_seq_q[TagWidth-1:0]) &&
+                (aux_last_burst == aux_issue_burst_q[BurstIndexWidth-1:0])))
+  `JD_SR_ASSERT(a_slot_ascend, (use_dist < ptr_t'(2)) || ((aux_slot_dist == '0) ?
+                (aux_next_burst > aux_use_burst) : !aux_slot_dist[TagWidth-1]))
 
   // Nothing accepted or requested in reset, which the formal front end cannot take as a sequence
 `ifndef FORMAL

@@ -469,7 +469,7 @@ module jd_stream_write
   logic aux_awed_q;
   logic [SeqWidth-1:0] aux_aw_seq_q;
   burst_t aux_aw_burst_q;
-  logic [6:0] aux_w_owed_q;
+  ptr_t aux_w_owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -495,7 +495,7 @@ module jd_stream_write
         aux_aw_seq_q <= q_seq_q[aw_entry];
         aux_aw_burst_q <= q_burst_q[aw_entry];
       end
-      aux_w_owed_q <= aux_w_owed_q + 7'(issue_aw) - 7'(w_accept && w_q.last);
+      aux_w_owed_q <= aux_w_owed_q + ptr_t'(issue_aw) - ptr_t'(w_accept && w_q.last);
     end
   end
 
@@ -548,6 +548,7 @@ module jd_stream_write
       a_write_complete,
       !(issue_aw && aux_rec_q && (aux_rec_seq_q == aux_aw_entry_seq)) || ({aux_aw_entry_burst, 5'd31} <= aux_rec_bin_q))
 
+
   // Drops at least 32 cycles apart
   logic [4:0] aux_drop_gap_q;
 
@@ -572,10 +573,164 @@ module jd_stream_write
   // Records follow the bin stream rules, every burst arrives whole
   `JD_SW_ASSERT(a_burst_whole, !first || !collecting_q)
   `JD_SW_ASSERT(a_wr_eop, !(wr_q.valid && wr_q.eop) || (wr_q.bin[4:0] == 5'd31))
+  `JD_SW_ASSERT(a_collect_open, !collecting_q || (aux_rec_q && (aux_rec_bin_q[4:0] != 5'd31)))
+  `JD_SW_ASSERT(a_since_first, since_first_q == (aux_rec_q ? aux_rec_bin_q[4:0] : 5'd31))
+  `JD_SW_ASSERT(a_wr_next, !(wr_q.valid && aux_rec_q) || (wr_q.sop ?
+                ((wr_q.bin == '0) && (aux_rec_bin_q[4:0] == 5'd31)) : (wr_q.bin == aux_rec_bin_q + 1'b1)))
 
   // Buffer port and FIFO
   `JD_SW_ASSERT(a_fifo_bound, (fifo_wr_q - fifo_rd_q) <= (FifoWidth + 1)'(FifoDepth))
   `JD_SW_ASSERT(a_record_pairs, !(keep && wr_q.bin[0]) || !bwr_valid_q)
+
+  // Queue pointers in order: resolve, last W, W read, AW, complete, collect
+  ptr_t aux_wd_dist;
+  ptr_t aux_rd_dist;
+  ptr_t aux_aw_dist;
+  ptr_t aux_cc_dist;
+  ptr_t aux_col_dist;
+
+  assign aux_wd_dist  = wd_ptr_q - res_ptr_q;
+  assign aux_rd_dist  = rd_ptr_q - res_ptr_q;
+  assign aux_aw_dist  = aw_ptr_q - res_ptr_q;
+  assign aux_cc_dist  = cc_ptr_q - res_ptr_q;
+  assign aux_col_dist = col_ptr_q - res_ptr_q;
+
+  `JD_SW_ASSERT(a_ptr_order, (aux_wd_dist <= aux_rd_dist) && (aux_rd_dist <= aux_aw_dist) &&
+                (aux_aw_dist <= aux_cc_dist) && (aux_cc_dist <= aux_col_dist))
+  `JD_SW_ASSERT(a_b_after_w, !b_accept || (res_ptr_q != wd_ptr_q))
+  `JD_SW_ASSERT(a_rd_beat, (rd_beat_q == '0) || (rd_ptr_q != aw_ptr_q))
+  `JD_SW_ASSERT(a_w_owed_count, aux_w_owed_q == (aw_ptr_q - wd_ptr_q))
+
+  // Queue flags mark exactly the attempts not yet resolved
+  logic [Entries-1:0] aux_q_open;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      logic [EntryWidth-1:0] offset;
+      offset = EntryWidth'(i) - res_ptr_q[EntryWidth-1:0];
+      aux_q_open[i] = ptr_t'(offset) < aux_col_dist;
+    end
+  end
+
+  `JD_SW_ASSERT(a_q_valid, q_valid_q == aux_q_open)
+
+  // Beats read ahead and not yet accepted, and the position of each in its burst
+  logic [FifoWidth:0] aux_fifo_count;
+  logic [BeatWidth-1:0] aux_head_beat;
+  logic [FifoDepth-1:0] aux_fifo_ok;
+
+  assign aux_fifo_count = fifo_wr_q - fifo_rd_q;
+  assign aux_head_beat  = wd_beat_q + BeatWidth'(w_valid_q);
+
+  always_comb begin
+    for (int unsigned j = 0; j < FifoDepth; j++) begin
+      aux_fifo_ok[j] = ((FifoWidth + 1)'(j) >= aux_fifo_count) ||
+          (fifo_last_q[fifo_rd_q[FifoWidth-1:0] + FifoWidth'(j)] ==
+           (aux_head_beat + BeatWidth'(j) == BeatWidth'(BeatsPerBurst - 1)));
+    end
+  end
+
+  `JD_SW_ASSERT(a_pending_count,
+                pending_q == ($bits(pending_q))'(rd_flight_q) + aux_fifo_count +
+                ($bits(pending_q))'(w_valid_q))
+  `JD_SW_ASSERT(a_beat_count, ({rd_ptr_q, rd_beat_q} - {wd_ptr_q, wd_beat_q}) ==
+                (PtrWidth + BeatWidth)'(pending_q))
+  `JD_SW_ASSERT(a_w_last_flag, !w_valid_q || (w_q.last == (wd_beat_q == BeatWidth'(BeatsPerBurst - 1))))
+  `JD_SW_ASSERT(a_fifo_last_flag, &aux_fifo_ok)
+  `JD_SW_ASSERT(a_flight_last_flag, !rd_flight_q || (rd_flight_last_q ==
+                (aux_head_beat + BeatWidth'(aux_fifo_count) == BeatWidth'(BeatsPerBurst - 1))))
+
+  // At most one burst collected, held from its first record to its last beat in the buffer
+  `JD_SW_ASSERT(a_collect_count, (col_ptr_q - cc_ptr_q) ==
+                ptr_t'(collecting_q) + ptr_t'(bwr_valid_q && bwr_q.last))
+  `JD_SW_ASSERT(a_collect_beat, !bwr_valid_q || bwr_q.last || collecting_q)
+  `JD_SW_ASSERT(a_collect_slot, !collecting_q ||
+                (coll_slot_q == BufWidth'(col_ptr_q - ptr_t'(1'b1))))
+
+  // A drop follows a first record, whose count restarts
+  `JD_SW_ASSERT(a_drop_first, !drop_q || (since_first_q == '0))
+  `JD_SW_ASSERT(a_drop_gap, (aux_drop_gap_q == 5'd31) || (since_first_q <= aux_drop_gap_q + 5'd1))
+
+  // Attempts ascend through the queue, from the last AW issued to the last attempt made
+  function automatic logic aux_before(logic [SeqWidth-1:0] seq_a, burst_t burst_a,
+                                      logic [SeqWidth-1:0] seq_b, burst_t burst_b);
+    logic [SeqWidth-1:0] gap;
+    gap = seq_b - seq_a;
+    return (gap == '0) ? (burst_a < burst_b) : !gap[SeqWidth-1];
+  endfunction
+
+  logic [Entries-1:0] aux_q_ascend;
+  logic [EntryWidth-1:0] aux_aw_prev;
+  logic [SeqWidth-1:0] aux_aw_prev_seq;
+  burst_t aux_aw_prev_burst;
+  logic [SeqWidth-1:0] aux_aw_next_seq;
+  burst_t aux_aw_next_burst;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      logic [EntryWidth-1:0] entry;
+      logic [EntryWidth-1:0] next;
+      entry = res_ptr_q[EntryWidth-1:0] + EntryWidth'(i);
+      next = entry + EntryWidth'(1'b1);
+      aux_q_ascend[i] = (ptr_t'(i) + ptr_t'(1'b1) >= aux_col_dist) ||
+          aux_before(q_seq_q[entry], q_burst_q[entry], q_seq_q[next], q_burst_q[next]);
+    end
+  end
+
+  assign aux_aw_prev = aw_entry - EntryWidth'(1'b1);
+  assign aux_aw_prev_seq = q_seq_q[aux_aw_prev];
+  assign aux_aw_prev_burst = q_burst_q[aux_aw_prev];
+  assign aux_aw_next_seq = q_seq_q[aw_entry];
+  assign aux_aw_next_burst = q_burst_q[aw_entry];
+
+  `JD_SW_ASSERT(a_q_ascend, &aux_q_ascend)
+  `JD_SW_ASSERT(a_aw_last, !aux_awed_q || (aw_ptr_q == res_ptr_q) ||
+                ((aux_aw_prev_seq == aux_aw_seq_q) && (aux_aw_prev_burst == aux_aw_burst_q)))
+  `JD_SW_ASSERT(a_aw_next, !aux_awed_q || (aw_ptr_q == col_ptr_q) ||
+                aux_before(aux_aw_seq_q, aux_aw_burst_q, aux_aw_next_seq, aux_aw_next_burst))
+  logic [EntryWidth-1:0] aux_col_prev;
+  logic [SeqWidth-1:0] aux_col_prev_seq;
+  burst_t aux_col_prev_burst;
+
+  assign aux_col_prev = col_entry - EntryWidth'(1'b1);
+  assign aux_col_prev_seq = q_seq_q[aux_col_prev];
+  assign aux_col_prev_burst = q_burst_q[aux_col_prev];
+
+  `JD_SW_ASSERT(a_q_last, (col_ptr_q == res_ptr_q) || (last_valid_q && (((aux_col_prev_seq == last_seq_q) &&
+                (aux_col_prev_burst == last_burst_q)) ||
+                aux_before(aux_col_prev_seq, aux_col_prev_burst, last_seq_q, last_burst_q))))
+  `JD_SW_ASSERT(a_last_rec, !last_valid_q || (aux_rec_q && (((last_seq_q == aux_rec_seq_q) &&
+                (last_burst_q == aux_rec_bin_q[BinWidth-1:5])) ||
+                aux_before(last_seq_q, last_burst_q, aux_rec_seq_q, aux_rec_bin_q[BinWidth-1:5]))))
+  `JD_SW_ASSERT(a_awed_last, !aux_awed_q || last_valid_q)
+  `JD_SW_ASSERT(a_attempt_ascend, !(first && last_valid_q) ||
+                aux_before(last_seq_q, last_burst_q, wr_seq, wr_burst))
+  `JD_SW_ASSERT(a_aw_before_last, !aux_awed_q || !last_valid_q || ((aux_aw_seq_q == last_seq_q) &&
+                (aux_aw_burst_q == last_burst_q)) ||
+                aux_before(aux_aw_seq_q, aux_aw_burst_q, last_seq_q, last_burst_q))
+
+  // Complete attempts have had their last record, and the one being collected holds the newest
+  logic [Entries-1:0] aux_q_complete;
+  logic [EntryWidth-1:0] aux_coll_entry;
+  logic [SeqWidth-1:0] aux_coll_seq;
+  burst_t aux_coll_burst;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      logic [EntryWidth-1:0] entry;
+      entry = res_ptr_q[EntryWidth-1:0] + EntryWidth'(i);
+      aux_q_complete[i] = (ptr_t'(i) >= aux_cc_dist) || (aux_rec_q && ((q_seq_q[entry] != aux_rec_seq_q) ||
+          ({q_burst_q[entry], 5'd31} <= aux_rec_bin_q)));
+    end
+  end
+
+  assign aux_coll_entry = col_entry - EntryWidth'(1'b1);
+  assign aux_coll_seq   = q_seq_q[aux_coll_entry];
+  assign aux_coll_burst = q_burst_q[aux_coll_entry];
+
+  `JD_SW_ASSERT(a_q_complete, &aux_q_complete)
+  `JD_SW_ASSERT(a_q_collect, (col_ptr_q == cc_ptr_q) || (aux_rec_q && (aux_coll_seq == aux_rec_seq_q) &&
+                (aux_coll_burst == aux_rec_bin_q[BinWidth-1:5])))
 
   // Nothing accepted or requested in reset, which the formal front end cannot take as a sequence
 `ifndef FORMAL

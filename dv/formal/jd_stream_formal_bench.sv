@@ -1,4 +1,4 @@
-// Streamer harness bench: gauge delay, subordinate rules and the device
+// Streamer harness bench: reset, gauge delay, subordinate rules and the device
 
 module jd_stream_formal_bench #(
     parameter int Slots        = 4,
@@ -11,7 +11,8 @@ module jd_stream_formal_bench #(
     parameter int PayloadWidth = 1
 ) (
     input  logic                                              clk_i,
-    input  logic                                              rst_ni,
+    input  logic                                              reset_i,
+    input  logic                                              enable_i,
     input  jd_pkg::ring_t                                     ring_i,
     input  jd_pkg::rec_req_t                                  req_i,
     input  logic                                              ar_ready_i,
@@ -23,10 +24,12 @@ module jd_stream_formal_bench #(
     input  logic                   [jd_pkg::AxiDataWidth-1:0] r_data_i,
     input  logic                                              b_valid_i,
     input  logic                   [                     1:0] b_resp_i,
+    output logic                                              rst_no,
     output jd_pkg::rec_wr_t                                   wr_o,
     output jd_pkg::axi_req_t                                  axi_req_o,
     output jd_pkg::rec_rsp_t                                  rsp_o,
     output jd_pkg::stream_events_t                            events_o,
+    output logic                                              idle_o,
     output logic                   [          CountWidth-1:0] reads_accepted_o,
     output logic                   [          CountWidth-1:0] reads_done_o,
     output logic                   [                     3:0] r_beat_o,
@@ -35,6 +38,18 @@ module jd_stream_formal_bench #(
 );
 
   import jd_pkg::*;
+
+  // Hold reset for the first three cycles and in every cycle with reset_i high. The AXI
+  // subordinate and the gauge delay line are reset with the device.
+  logic [1:0] reset_count_q = '0;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) begin
+    if (reset_count_q != 2'd3) reset_count_q <= reset_count_q + 2'd1;
+  end
+
+  assign rst_ni = (reset_count_q == 2'd3) && !reset_i;
+  assign rst_no = rst_ni;
 
   // Return each bin's record a fixed delay after its request, tagged with its ring entry if asked
   rec_req_t [GaugeDelay-1:0] delay_q;
@@ -92,7 +107,7 @@ module jd_stream_formal_bench #(
   ) u_dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .enable_i(1'b1),
+      .enable_i(enable_i),
       .ring_i(ring_i),
       .rec_req_i(req_i),
       .rec_rsp_o(rsp_o),
@@ -100,7 +115,7 @@ module jd_stream_formal_bench #(
       .axi_req_o(axi_req),
       .axi_rsp_i(axi_rsp),
       .stream_events_o(events_o),
-      .idle_o()
+      .idle_o(idle_o)
   );
 
   assign wr_o = wr;

@@ -18,11 +18,8 @@ module jd_stream_formal_map (
   localparam int Bins = 32;
   localparam int BurstBeats = 16;
 
-  // Hold reset for the first two cycles
-  logic [1:0] reset_count = '0;
+  // Reset from the bench
   logic rst_n;
-  always_ff @(posedge clk_i) if (reset_count != 2'd3) reset_count <= reset_count + 2'd1;
-  assign rst_n = reset_count == 2'd3;
 
   // Four one-burst pulses, each in its own state area, the first one reinitialized
   ring_t ring;
@@ -112,7 +109,8 @@ module jd_stream_formal_map (
       .PayloadWidth(8)
   ) u_bench (
       .clk_i            (clk_i),
-      .rst_ni           (rst_n),
+      .reset_i          (1'b0),
+      .enable_i         (1'b1),
       .ring_i           (ring),
       .req_i            (req),
       .ar_ready_i       (ar_ready),
@@ -124,10 +122,12 @@ module jd_stream_formal_map (
       .r_data_i         (r_data),
       .b_valid_i        (b_valid_i),
       .b_resp_i         (b_resp_i),
+      .rst_no           (rst_n),
       .wr_o             (wr),
       .axi_req_o        (axi_req),
       .rsp_o            (rsp),
       .events_o         (events),
+      .idle_o           (),
       .reads_accepted_o (reads_accepted),
       .reads_done_o     (reads_done),
       .r_beat_o         (r_beat),

@@ -8,12 +8,16 @@ out=$(cd "$out" && pwd)
 here=$(cd "$(dirname "$0")" && pwd)
 export TMPDIR=/tmp
 
-# Run up to FORMAL_JOBS tasks at once, each within FORMAL_TIMEOUT seconds of wall time
+# Run up to FORMAL_JOBS tasks at once, each within FORMAL_TIMEOUT seconds of wall time, or
+# within its own longer limit below
 jobs=${FORMAL_JOBS:-$(nproc)}
 if [ "$jobs" -gt 8 ]; then
   jobs=8
 fi
 limit=${FORMAL_TIMEOUT:-480}
+declare -A limit_of=(
+  [order]=${FORMAL_TIMEOUT_LONG:-900}
+)
 
 if ! command -v sby > /dev/null; then
   echo "FAIL: sby not found"
@@ -22,9 +26,10 @@ fi
 
 # Name each task with its sby file
 declare -A file_of=(
-  [bounds]=streamer.sby
+  [order]=streamer.sby
   [sanity_reads]=streamer.sby
   [sanity_writes]=streamer.sby
+  [reach_drop]=streamer.sby
   [once]=streamer_once.sby
   [reach_once]=streamer_once.sby
   [once_tight]=streamer_once.sby
@@ -50,8 +55,8 @@ declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proofs (map_unit_prove,
 # time_base_prove, once_prove), the short-pulse streamer harness, and the exactly-once proof with
 # its reach task (once, reach_once), which do not finish within the limit. The longest go first.
-order=(bounds time_base_late time_base sanity_writes once_tight reach_rollover sanity_reads
-  reach_step_back reach_late_step map_unit map_queue reach_set reach_full)
+order=(order time_base_late time_base sanity_writes once_tight reach_rollover sanity_reads
+  reach_drop reach_step_back reach_late_step map_unit map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else
@@ -69,10 +74,11 @@ done
 run_task() {
   local task=$1
   local start
+  local seconds=${limit_of[$task]:-$limit}
   start=$(date +%s)
   rm -rf "${out:?}/$task" "$out/$task.rc" "$out/$task.time"
   echo "== formal: start $task"
-  (cd "$here" && timeout --kill-after=20 "$limit" sby -f -d "$out/$task" "${file_of[$task]}" "$task") \
+  (cd "$here" && timeout --kill-after=20 "$seconds" sby -f -d "$out/$task" "${file_of[$task]}" "$task") \
     > "$out/$task.log" 2>&1
   echo $? > "$out/$task.rc"
   echo $(($(date +%s) - start)) > "$out/$task.time"
@@ -98,7 +104,7 @@ for task in "${tasks[@]}"; do
   done_line=$(grep -oE 'DONE \([A-Z]+, rc=[0-9]+\)' "$out/$task.log" 2> /dev/null | tail -1)
   status=$(echo "$done_line" | sed -E 's/DONE \(([A-Z]+),.*/\1/')
   if [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
-    echo "FAIL $task: time-out, no result within ${limit} s"
+    echo "FAIL $task: time-out, no result within ${limit_of[$task]:-$limit} s"
   elif [ -z "$done_line" ]; then
     echo "FAIL $task: rc $rc, no result in the log"
   elif [ -n "${known_issue[$task]:-}" ] && [ "$status" = FAIL ]; then

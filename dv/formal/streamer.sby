@@ -1,24 +1,37 @@
 [tasks]
-bounds
+order
 sanity_reads
 sanity_writes
+reach_drop
 
 [options]
-mode bmc
-depth 90
-multiclock off
+order: mode prove
+order: depth 8
+sanity_reads: mode bmc
+sanity_reads: depth 40
+sanity_writes: mode bmc
+sanity_writes: depth 90
+reach_drop: mode bmc
+reach_drop: depth 24
 sanity_reads: expect fail
 sanity_writes: expect fail
+reach_drop: expect fail
 sanity_reads: vcd off
 sanity_writes: vcd off
+reach_drop: vcd off
+multiclock off
 
 [engines]
-abc bmc3
+order: smtbmc bitwuzla
+sanity_reads: abc bmc3
+sanity_writes: abc bmc3
+reach_drop: abc bmc3
 
 [script]
-bounds: read_slang -D FORMAL -U SYNTHESIS --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal_bench.sv jd_stream_formal.sv
+order: read_slang -D FORMAL -U SYNTHESIS --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal_bench.sv jd_stream_formal.sv
 sanity_reads: read_slang -D FORMAL -U SYNTHESIS -D SANITY_READS --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal_bench.sv jd_stream_formal.sv
 sanity_writes: read_slang -D FORMAL -U SYNTHESIS -D SANITY_WRITES --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal_bench.sv jd_stream_formal.sv
+reach_drop: read_slang -D FORMAL -U SYNTHESIS -D REACH_DROP --top jd_stream_formal fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal_bench.sv jd_stream_formal.sv
 prep -top jd_stream_formal
 
 [files]
