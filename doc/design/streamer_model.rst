@@ -93,24 +93,48 @@ The models do not contain record data, addresses or the state base, so a change 
 Formal proofs of the RTL
 ------------------------
 
-``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480, the time that CI gives the whole target). It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script, and none is listed now. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
+``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480), or after ``FORMAL_TIMEOUT_LONG`` seconds (900) for ``order`` and ``FORMAL_TIMEOUT_ONCE`` seconds (1,200) for ``once``, which take longer. CI gives the whole target about 15 minutes. It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script, and none is listed now. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
 
-The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness. The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only.
+The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness (the exactly-once tasks are the exception, see below). The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only.
 
 Harnesses
 ~~~~~~~~~
 
-The streamer harness (``streamer.sby``, module ``jd_stream_formal``) builds the streamer with 4 prefetch slots, a write buffer of 2 bursts, at most 4 writes outstanding and the failed-write map in 64 words of flops. Bursts keep their product size of 16 beats and 32 records. It sends one full-length pulse that is not reinitialized, one request every two cycles and the gauge record 10 cycles later, which the specification allows. The memory side is free except that it follows AXI4: R and B only for open transactions, each held with its response until accepted. Read data is zero, because no property of this harness reads it. The harness checks these properties, and with them every one-expression assertion of the streamer's RTL:
+The streamer harness (``streamer.sby``, module ``jd_stream_formal``) builds the small configuration of the state streamer specification: 2 prefetch slots, a write buffer of 2 bursts, at most 2 writes outstanding and the failed-write map in 64 words of flops. Bursts keep their product size of 16 beats and 32 records. Pulses have 96 bins (three bursts) and start whenever a free input asks after the last one ended, with one request every two cycles and the gauge record 4 cycles after each request. Whether a pulse is reinitialized is free, fixed when its ring entry first appears. ENABLE can fall in any cycle, after which no pulse is launched and the streamer drains until the next reset. A reset can come in any cycle, also in mid-pulse, and resets the subordinate and the gauge delay line with the device. The memory side follows AXI4 and is free otherwise, with any response code, so records can arrive after their bins, writes can be held until attempts are dropped, and B and R errors set the failed-write map and reach its lookups. The harness launches at most 16,384 pulses after each reset, so that the 16-bit sequence numbers never wrap (see what the proofs leave out).
 
-- Reads raised and not completed never exceed the 4 slots, and writes accepted and not answered never exceed 4 (32 each in the product, checked there by ``a_read_bound`` and ``a_write_bound``).
+The ``order`` task proves these properties by k-induction (smtbmc with bitwuzla, induction length 8), so they hold at every depth, together with every one-expression assertion of the streamer's RTL:
+
+- Reads raised and not completed never exceed the 2 slots, and writes accepted and not answered never exceed 2 (32 each in the product, checked there by ``a_read_bound`` and ``a_write_bound``).
 - ARVALID and AWVALID are held with a stable payload until accepted (``a_ar_stable``, ``a_aw_stable``).
-- Reads ascend in burst order and never start a burst whose first bin was asked for two or more cycles earlier (``a_read_order``, ``a_read_ahead``).
-- Writes ascend in burst order and each is issued only after its last record (``a_write_order``, ``a_write_complete``).
+- Reads of a pulse ascend in burst order, none twice, and never start a burst whose first bin was asked for (``a_read_order``, ``a_read_ahead``). A prefetch slot is used only by its own pulse and burst, in order (``a_use_order``).
+- Writes of a pulse ascend in burst order and each is issued only after its last record (``a_write_order``, ``a_write_complete``).
+- Every write attempt is issued on AW once or counted on the ``dropped`` event once, and none is left when the drain has ended (``idle_o`` high).
 - ``rec_rsp_o`` is valid exactly 8 cycles after each request, whatever the memory does (``a_rsp_latency``).
 - Every response that is LATE, SKIPPED, STALE or RERR is counted on its own event in the same cycle, and no event comes without one (``a_late_counted``, ``a_skipped_counted``, ``a_stale_counted``, ``a_rerr_counted``).
 - Drops reach the failed-write map at least 32 cycles apart (``a_drop_spacing``), and the map's queue never overflows (``a_map_queue_bound``).
 
-The three streamer harnesses share the gauge delay line, the subordinate rules and the device instance in ``jd_stream_formal_bench.sv``. The exactly-once harness (``streamer_once.sby``, module ``jd_stream_formal_once``) builds the small configuration of the exactly-once bounds in the state streamer section of the interface specification: 2 prefetch slots, a write buffer of 2 bursts and at most 2 writes outstanding. It sends a reinitialized pulse and then one that is not, both of 64 bins (two bursts) with the same geometry, 136 cycles apart, one request every two cycles and the gauge record 4 cycles after each request. The ring also holds the next pulse, so the read-ahead runs on into it. The memory side follows AXI4 and keeps the bounds of that configuration, and is free otherwise, with any response code:
+Induction needs invariants that tie the state together, so that it starts only from states that a reset can reach. Those that hold in the design are assertions in the RTL's own assertion blocks, and the streamer testbench runs check them in simulation as well:
+
+=========================  =================================================================================
+Module                     Invariants
+=========================  =================================================================================
+``jd_stream_write``        Queue pointers in order from resolve to collect, queue flags set exactly for the
+                           attempts not yet resolved, W beats read ahead and their last flags, one burst
+                           collected at a time, attempts ascending through the queue from the last AW to the
+                           last attempt, records following the bin stream, and the spacing of drops
+``jd_stream_read``         Sequence links of the read pointer, the read pointer past the last read and the
+                           last request of its pulse, the newest slot holding the last read, slots ascending
+                           from the use pointer, the request pipeline, and a burst in arrival only for an
+                           issued read
+``jd_state_streamer``      One map lookup in flight for each slot waiting for its bit, and BREADY following
+                           the room in the map's queue
+=========================  =================================================================================
+
+The harness adds the invariants that concern its stimulus and its subordinate: the subordinate's counts of requests and responses against the streamer's queue pointers, the records in flight following the bin stream one every two cycles, the read side's pulse and read pointer within the pulse being asked for and the next, and every sequence number held in the streamer belonging to a pulse already launched.
+
+The ``sanity_reads``, ``sanity_writes`` and ``reach_drop`` tasks run the same harness by bounded model checking with a deliberately false assertion each, to show that a second read, an accepted write and a dropped attempt can happen, so the environment of the proof is not empty. They read the RTL without ``FORMAL``, which leaves the assertions and their auxiliary state out and keeps the runs short, and ``sanity_writes`` holds the stimulus to one steady stream of pulses without a reset or a drain.
+
+The three streamer harnesses share the reset hold, the gauge delay line, the subordinate rules and the device instance in ``jd_stream_formal_bench.sv``. The exactly-once harness (``streamer_once.sby``, module ``jd_stream_formal_once``) builds the small configuration of the exactly-once bounds in the state streamer section of the interface specification: 2 prefetch slots, a write buffer of 2 bursts and at most 2 writes outstanding. It sends a reinitialized pulse and then one that is not, both of 64 bins (two bursts) with the same geometry, 136 cycles apart, one request every two cycles and the gauge record 4 cycles after each request. The ring also holds the next pulse, so the read-ahead runs on into it. The memory side follows AXI4 and keeps the bounds of that configuration, and is free otherwise, with any response code:
 
 - ARREADY and AWREADY are low for at most 1 cycle in a row while their VALID is high.
 - RVALID for beat j of a read is high at most 8 + 2j cycles after the later of its AR handshake and the last beat of the read before it.
@@ -123,7 +147,7 @@ The harness checks these properties:
 - Read n is raised for burst n mod 2 of pulse n/2 + 1, and only after write n has its B response. Reads are therefore issued once per burst, in order, each after the previous pulse's write of its burst.
 - Write n is raised for burst n mod 2 of pulse n/2, only after its last record, and the last W beat of every burst is accepted within 40 cycles of its last record. With no drop, each burst is written exactly once.
 
-The words of the four small RAMs start at zero in this harness (a ``setundef`` command in the script). Their contents only decide between HIT and STALE, which no property here tells apart, and a free start would pull every word into each step of the proof. The script reads the RTL without ``FORMAL``, so the RTL's own assertions are not part of these tasks, which keeps the W data out of the proof. They are proved with ``bounds``. The same exactly-once property runs in simulation as ``a_once_read``, ``a_once_no_late`` and ``a_once_no_drop`` in ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds of the interface specification. The module also watches the memory side, checks only while every bound has held since reset, ``enable_i`` has stayed high and a reinitialized pulse has started, and prints at the end of a run whether the bounds were kept and how many responses it checked.
+The words of the four small RAMs start at zero in this harness (a ``setundef`` command in the script). Their contents only decide between HIT and STALE, which no property here tells apart, and a free start would pull every word into each step of the proof. The script reads the RTL without ``FORMAL``, so the RTL's own assertions are not part of these tasks. With them, the bounded run reached only step 175 of 312 in 12 minutes (abc bmc3) or step 118 in 6 minutes (smtbmc), so they are left to ``order``, which proves them at every depth with three-burst pulses and a free memory side. The same exactly-once property runs in simulation as ``a_once_read``, ``a_once_no_late`` and ``a_once_no_drop`` in ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds of the interface specification. The module also watches the memory side, checks only while every bound has held since reset, ``enable_i`` has stayed high and a reinitialized pulse has started, and prints at the end of a run whether the bounds were kept and how many responses it checked.
 
 The map harness (``fail_map.sby``) is described in the failed-write map part of the state streamer design. The time base harness (``time_base.sby``, module ``jd_time_base_formal``) drives ``jd_time_base`` on its ports at the product addend (1 ns + 0xE000_0000 in 2^-32 ns) and a REF_INTERVAL of 1,000 ns. Servo step requests are free in every cycle, and software requests are held until taken, as the control holds them. It checks that the nanoseconds stay below 10^9 and that the time never decreases, except in the cycle that ``step_o`` names seven cycles ahead and at the wrap of the seconds. The same two properties run in simulation as ``a_tb_ns_range`` and ``a_tb_forward`` in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``.
 
@@ -135,10 +159,12 @@ The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on 
 ========================  ===========================  ==========  ==================================  ==========
 Task                      Engine                       Depth       Result                              Time
 ========================  ===========================  ==========  ==================================  ==========
-``bounds``                abc bmc3                     90          pass                                210 s
-``sanity_reads``          abc bmc3                     90          fails at step 21 as intended        44 s
-``sanity_writes``         abc bmc3                     90          fails at step 80 as intended        146 s
-``once_tight``            abc bmc3                     160         fails at step 123 as intended       35 s
+``order``                 smtbmc bitwuzla, induction   unbounded     pass                                207 s
+``sanity_reads``          abc bmc3                     40          fails at step 17 as intended        49 s
+``sanity_writes``         abc bmc3                     90          fails at step 76 as intended        79 s
+``reach_drop``            abc bmc3                     24          fails at step 12 as intended        32 s
+``once``                  abc bmc3                     312         pass                                901 s
+``once_tight``            abc bmc3                     160         fails at step 123 as intended       29 s
 ``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
 ``map_unit``              abc bmc3                     20          pass                                10 s
 ``reach_set``             abc bmc3                     20          fails as intended                   3 s
@@ -150,29 +176,28 @@ Task                      Engine                       Depth       Result       
 ``reach_late_step``       abc bmc3                     140         fails as intended                   19 s
 ========================  ===========================  ==========  ==================================  ==========
 
-The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, a backward step, a nanosecond rollover and a step after the reset resynchronization in the time base. ``once_tight`` runs the exactly-once harness with a period of 112 cycles, below the bound of 123, and fails at step 123, where the first bin of the second pulse is answered LATE. It shows that the exactly-once properties can fail and that the period bound is needed.
+The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read, the first accepted write and a dropped attempt in the streamer harness, a lookup of a set bit and a low BREADY in the map, a backward step, a nanosecond rollover and a step after the reset resynchronization in the time base. ``once_tight`` runs the exactly-once harness with a period of 112 cycles, below the bound of 123, and fails at step 123, where the first bin of the second pulse is answered LATE. It shows that the exactly-once properties can fail and that the period bound is needed.
 
 ``time_base`` lets every request through from the first cycle after reset, so it covers a step requested with the reset resynchronization (its J is about cycle 68) and requests held while that resynchronization runs. ``time_base_late`` sends the first request 70 cycles after reset, when the reset resynchronization has ended, and ``reach_late_step`` shows that the step of such a request takes effect within its depth. A second step whose J falls after about cycle 131, for example one taken at the end of a step made at reset exit, is beyond both depths. At depth 140 without the late start the task had not finished step 134 after about 2 minutes. Neither task restricts the step amount. Two faults that the first form of this harness found were fixed in the time base: an out-of-range request taken at reset exit set the time back to 0, and a step of close to 10^9 ns taken close to 9 s
 
-The exactly-once proof is run only by name, because it takes longer than the time limit of a task:
+The reach task of the exactly-once proof and its unbounded attempt are run only by name, because they take longer than the time limit of a task:
 
 =================  ===========  =========  ===============================================  ==========
 Task               Engine       Depth      Result                                           Time
 =================  ===========  =========  ===============================================  ==========
-``once``           abc bmc3     312        pass                                             577 s
 ``reach_once``     abc bmc3     312        fails at step 292 as intended                    591 s
 ``once_prove``     abc pdr      unbounded  undecided, stopped at frame 81 by a 600 s limit  600 s
 =================  ===========  =========  ===============================================  ==========
 
-Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response. ``once`` took 577 s alone and 799 s with one other task beside it, and the other two times were taken with one other task beside them. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
+Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response. ``once`` took 577 s alone on an idle machine, 799 s with one other task beside it and 901 s with two others beside it at a load average of 10 to 20, so its limit is 1,200 s. The times of ``reach_once`` and ``once_prove`` were taken with one other task beside them. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
 
 Other tasks are run only by name as well: ``map_unit_prove`` (abc pdr on the watched bit) was stopped undecided after about 7 minutes at frame 20, ``time_base_prove`` (abc pdr) was stopped undecided at a 600 s limit, and the short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every streamer and time base proof is bounded, so a fault that needs more cycles than the depth is not found. At depth 90 the streamer harness covers the reads of one pulse, the AW of the first burst and its first W beats, but not its B, and its outstanding bounds of 4 are asserted but hardly approached. Depth 100 reaches the B, but it took from 255 s to over 480 s on the loaded machine, which does not fit the CI time. No write can be dropped within that depth, so the rule that every burst not written is counted as dropped is checked only in simulation. The short-pulse harness, which checks order over four pulses, every response status, the read-after-write interlock and the map bit, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
+The ``order`` proof holds at every depth, but only within its environment: the small configuration, one window of 96 bins at one state base, a gauge delay of 4 cycles, one request every two cycles, and ENABLE that rises again only through a reset, so a drain followed by a new enable without a reset is not covered. The harness launches at most 16,384 pulses after each reset, which keeps the 16-bit sequence numbers from wrapping. The streamer compares sequence numbers modulo 2^16 (the read interlock takes the sign of their difference), so a write whose B response is held back for 32,768 pulses or more would be taken for a newer one, and the order assertions, which compare sequence numbers for equality, would misjudge a stall of exactly 65,536 pulses. Such stalls are far outside the bounds of the interface specification and are not covered. The proof checks that every response is counted under its status, but not which status is right. The short-pulse harness, which checks every response status, the read-after-write interlock and the map bit over four pulses, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``. Every time base proof is bounded, so a fault that needs more cycles than its depth is not found.
 
-The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts, a drain, a reset and a drop forced by the memory side are not part of it. It starts the small RAMs at zero and does not include the RTL's own assertions. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
+The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts and a reset in mid-pulse are not part of it, and a drain or a dropped attempt lies outside the conditions of exactly-once service. It starts the small RAMs at zero and does not include the RTL's own assertions, which ``order`` proves at every depth with three-burst pulses and a free memory side. EXP_TEXT The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
 
 The time base harness holds the registers at the product addend, a REF_INTERVAL of 1,000 ns and a SER_LATENCY of 0, so changes of ADDEND, REF_INTERVAL or SER_LATENCY and the resynchronizations they start are not covered, and neither are the reference phase and the output PPS. The failed-write map's queue bound is unbounded, and its watched bit is proved to depth 20 only.

@@ -192,6 +192,8 @@ module jd_stream_formal (
     aw_q <= axi_req.aw;
   end
 
+  // Invariants for induction, which read the device's own auxiliary state
+`ifdef FORMAL
   // Link the subordinate's counts to the device's queues, so that induction starts only from
   // states that a reset can reach
   localparam int ReadPtrWidth = $clog2(Slots) + 1;
@@ -382,6 +384,12 @@ module jd_stream_formal (
               u_bench.u_dut.u_write.wr_seq_q == u_bench.u_dut.u_write.aux_rec_seq_q);
     end
   end
+`endif
+
+  // Keep one steady pulse stream for the write sanity check, which needs the most steps
+`ifdef SANITY_WRITES
+  always_comb assume (!reset_i && !drain_i && start_i);
+`endif
 
   // Properties
   always_comb begin
@@ -396,7 +404,9 @@ module jd_stream_formal (
 
       // Fixed response latency
       assert (rsp.valid == req_hist_q[RecReadLatency-1]);
+`ifdef FORMAL
       assert (req_hist_q == u_bench.u_dut.u_read.aux_req_pipe_q);
+`endif
 
       // Every bin not served from memory is counted as late, skipped, stale or read error
       assert (events.late == (rsp.valid && rsp.status == REC_LATE));

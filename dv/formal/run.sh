@@ -17,6 +17,7 @@ fi
 limit=${FORMAL_TIMEOUT:-480}
 declare -A limit_of=(
   [order]=${FORMAL_TIMEOUT_LONG:-900}
+  [once]=${FORMAL_TIMEOUT_ONCE:-1200}
 )
 
 if ! command -v sby > /dev/null; then
@@ -53,9 +54,9 @@ declare -A file_of=(
 # outcome than a counterexample or a pass is still a failure
 declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proofs (map_unit_prove,
-# time_base_prove, once_prove), the short-pulse streamer harness, and the exactly-once proof with
-# its reach task (once, reach_once), which do not finish within the limit. The longest go first.
-order=(order time_base_late time_base sanity_writes once_tight reach_rollover sanity_reads
+# time_base_prove, once_prove), the short-pulse streamer harness and the reach task of the
+# exactly-once proof (reach_once), which do not finish within the limit. The longest go first.
+order=(once order time_base_late time_base sanity_writes once_tight reach_rollover sanity_reads
   reach_drop reach_step_back reach_late_step map_unit map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
