@@ -154,17 +154,17 @@ The map harness (``fail_map.sby``) is described in the failed-write map part of 
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of 10 to 15, which took 227 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
+The map and time base rows below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of 10 to 15. The six streamer rows are from a later run of ``bash dv/formal/run.sh`` with only those tasks and ``FORMAL_JOBS=2`` on the same machine, beside other proofs (load average 5 to 20), which took 820 s of wall time. With the tasks spread over 8 free cores the wall time of ``make formal`` is set by the longest task, ``once``.
 
 ========================  ===========================  ==========  ==================================  ==========
 Task                      Engine                       Depth       Result                              Time
 ========================  ===========================  ==========  ==================================  ==========
-``order``                 smtbmc bitwuzla, induction   unbounded     pass                                207 s
-``sanity_reads``          abc bmc3                     40          fails at step 17 as intended        49 s
-``sanity_writes``         abc bmc3                     90          fails at step 76 as intended        79 s
-``reach_drop``            abc bmc3                     24          fails at step 12 as intended        32 s
-``once``                  abc bmc3                     312         pass                                901 s
-``once_tight``            abc bmc3                     160         fails at step 123 as intended       29 s
+``order``                 smtbmc bitwuzla, induction   unbounded   pass                                113 s
+``sanity_reads``          abc bmc3                     40          fails at step 17 as intended        15 s
+``sanity_writes``         abc bmc3                     90          fails at step 76 as intended        93 s
+``reach_drop``            abc bmc3                     24          fails at step 12 as intended        13 s
+``once``                  abc bmc3                     312         pass                                819 s
+``once_tight``            abc bmc3                     160         fails at step 123 as intended       25 s
 ``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
 ``map_unit``              abc bmc3                     20          pass                                10 s
 ``reach_set``             abc bmc3                     20          fails as intended                   3 s
@@ -189,7 +189,7 @@ Task               Engine       Depth      Result                               
 ``once_prove``     abc pdr      unbounded  undecided, stopped at frame 81 by a 600 s limit  600 s
 =================  ===========  =========  ===============================================  ==========
 
-Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response. ``once`` took 577 s alone on an idle machine, 799 s with one other task beside it and 901 s with two others beside it at a load average of 10 to 20, so its limit is 1,200 s. The times of ``reach_once`` and ``once_prove`` were taken with one other task beside them. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
+Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response. ``once`` took 577 s alone on an idle machine, and from 799 s to 901 s with one or two other tasks beside it at a load average of 10 to 20, so its limit is 1,200 s. The times of ``reach_once`` and ``once_prove`` were taken with one other task beside them. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
 
 Other tasks are run only by name as well: ``map_unit_prove`` (abc pdr on the watched bit) was stopped undecided after about 7 minutes at frame 20, ``time_base_prove`` (abc pdr) was stopped undecided at a 600 s limit, and the short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
 
@@ -198,6 +198,6 @@ What the proofs leave out
 
 The ``order`` proof holds at every depth, but only within its environment: the small configuration, one window of 96 bins at one state base, a gauge delay of 4 cycles, one request every two cycles, and ENABLE that rises again only through a reset, so a drain followed by a new enable without a reset is not covered. The harness launches at most 16,384 pulses after each reset, which keeps the 16-bit sequence numbers from wrapping. The streamer compares sequence numbers modulo 2^16 (the read interlock takes the sign of their difference), so a write whose B response is held back for 32,768 pulses or more would be taken for a newer one, and the order assertions, which compare sequence numbers for equality, would misjudge a stall of exactly 65,536 pulses. Such stalls are far outside the bounds of the interface specification and are not covered. The proof checks that every response is counted under its status, but not which status is right. The short-pulse harness, which checks every response status, the read-after-write interlock and the map bit over four pulses, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``. Every time base proof is bounded, so a fault that needs more cycles than its depth is not found.
 
-The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts and a reset in mid-pulse are not part of it, and a drain or a dropped attempt lies outside the conditions of exactly-once service. It starts the small RAMs at zero and does not include the RTL's own assertions, which ``order`` proves at every depth with three-burst pulses and a free memory side. EXP_TEXT The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
+The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts and a reset in mid-pulse are not part of it, and a drain or a dropped attempt lies outside the conditions of exactly-once service. It starts the small RAMs at zero and does not include the RTL's own assertions, which ``order`` proves at every depth with three-burst pulses and a free memory side. An unbounded proof of exactly-once was not reached. Besides the ``once_prove`` run above, a k-induction run of the exactly-once properties on the streamer harness, with its invariants, three-burst pulses every 200 cycles, no drain or reset, and the bounds of the small configuration, failed at induction length 24 after about 8 minutes. Its counterexample starts in the middle of a pulse with two complete bursts waiting in the write buffer and two writes waiting for their B, a backlog that the bounds never let build up, and the next attempt is dropped. Closing it needs invariants that tie the age of each queued attempt and each outstanding read to the position in the pulse. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
 
 The time base harness holds the registers at the product addend, a REF_INTERVAL of 1,000 ns and a SER_LATENCY of 0, so changes of ADDEND, REF_INTERVAL or SER_LATENCY and the resynchronizations they start are not covered, and neither are the reference phase and the output PPS. The failed-write map's queue bound is unbounded, and its watched bit is proved to depth 20 only.
