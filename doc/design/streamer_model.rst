@@ -108,7 +108,7 @@ The ``order`` task proves these properties by k-induction (smtbmc with bitwuzla,
 - ARVALID and AWVALID are held with a stable payload until accepted (``a_ar_stable``, ``a_aw_stable``).
 - Reads of a pulse ascend in burst order, none twice, and never start a burst whose first bin was asked for (``a_read_order``, ``a_read_ahead``). A prefetch slot is used only by its own pulse and burst, in order (``a_use_order``).
 - Writes of a pulse ascend in burst order and each is issued only after its last record (``a_write_order``, ``a_write_complete``).
-- Every write attempt is issued on AW once or counted on the ``dropped`` event once, and none is left when the drain has ended (``idle_o`` high).
+- Every write attempt is issued on AW once or counted on the ``dropped`` event once, and none is left when the drain has ended (``idle_o`` high). In simulation ``a_write_accounted`` and ``a_write_drained`` in ``dv/sva/jd_stream_once_sva.sv`` check the same on every streamer testbench run.
 - ``rec_rsp_o`` is valid exactly 8 cycles after each request, whatever the memory does (``a_rsp_latency``).
 - Every response that is LATE, SKIPPED, STALE or RERR is counted on its own event in the same cycle, and no event comes without one (``a_late_counted``, ``a_skipped_counted``, ``a_stale_counted``, ``a_rerr_counted``).
 - Drops reach the failed-write map at least 32 cycles apart (``a_drop_spacing``), and the map's queue never overflows (``a_map_queue_bound``).

@@ -5,7 +5,8 @@ module jd_stream_once_sva #(
     parameter int unsigned WriteStall = 2,
     parameter int unsigned WriteCredit = 533,
     parameter int unsigned ReadLatency = 800,
-    parameter int unsigned BLatency = 64
+    parameter int unsigned BLatency = 64,
+    parameter int unsigned WriteBursts = 16
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
@@ -13,9 +14,11 @@ module jd_stream_once_sva #(
     input jd_pkg::ring_t          ring_i,
     input jd_pkg::rec_req_t       rec_req_i,
     input jd_pkg::rec_rsp_t       rec_rsp_o,
+    input jd_pkg::rec_wr_t        rec_wr_i,
     input jd_pkg::axi_req_t       axi_req_o,
     input jd_pkg::axi_rsp_t       axi_rsp_i,
-    input jd_pkg::stream_events_t stream_events_o
+    input jd_pkg::stream_events_t stream_events_o,
+    input logic                   idle_o
 );
 
   import jd_pkg::*;
@@ -196,6 +199,47 @@ module jd_stream_once_sva #(
       events_checked_q && bounds_kept_q && !stopped_q |-> !stream_events_o.dropped)
   else $error("%m: a_once_no_drop");
 
+  // Count write attempts, AWs raised and drops, whatever the memory does
+  logic aw_open_q;
+  logic aw_raise;
+  logic attempt;
+  logic attempt_q;
+  count_t attempts_q;
+  count_t aw_raised_q;
+  count_t drops_q;
+  count_t unwritten;
+
+  assign aw_raise = axi_req_o.aw_valid && !aw_open_q;
+  assign attempt = rec_wr_i.valid && (rec_wr_i.bin[4:0] == 5'd0);
+  assign unwritten = attempts_q - aw_raised_q - drops_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open_q <= 1'b0;
+      attempt_q <= 1'b0;
+      attempts_q <= '0;
+      aw_raised_q <= '0;
+      drops_q <= '0;
+    end else begin
+      aw_open_q <= axi_req_o.aw_valid && !axi_rsp_i.aw_ready;
+      attempt_q <= attempt;
+      if (attempt) attempts_q <= attempts_q + 1'b1;
+      if (aw_raise) aw_raised_q <= aw_raised_q + 1'b1;
+      if (stream_events_o.dropped) drops_q <= drops_q + 1'b1;
+    end
+  end
+
+  // Every write attempt is issued on AW once or counted as dropped once, and none is left once
+  // the drain has ended. A record can still come from the gauge after IDLE, so the attempt that
+  // it starts is allowed in its first cycle.
+  a_write_accounted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unwritten <= count_t'(WriteBursts + 3))
+  else $error("%m: a_write_accounted");
+
+  a_write_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> unwritten == count_t'(attempt_q))
+  else $error("%m: a_write_drained");
+
   // Report how much was checked, so that a run outside the bounds is seen as such
   final begin
     if (bounds_kept_q) begin
@@ -208,14 +252,18 @@ module jd_stream_once_sva #(
 
 endmodule
 
-bind jd_state_streamer jd_stream_once_sva u_stream_once_sva (
+bind jd_state_streamer jd_stream_once_sva #(
+    .WriteBursts(WriteBursts)
+) u_stream_once_sva (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .enable_i       (enable_i),
     .ring_i         (ring_i),
     .rec_req_i      (rec_req_i),
     .rec_rsp_o      (rec_rsp_o),
+    .rec_wr_i       (rec_wr_i),
     .axi_req_o      (axi_req_o),
     .axi_rsp_i      (axi_rsp_i),
-    .stream_events_o(stream_events_o)
+    .stream_events_o(stream_events_o),
+    .idle_o         (idle_o)
 );
