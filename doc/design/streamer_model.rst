@@ -147,14 +147,14 @@ The harness checks these properties:
 - Read n is raised for burst n mod 2 of pulse n/2 + 1, and only after write n has its B response. Reads are therefore issued once per burst, in order, each after the previous pulse's write of its burst.
 - Write n is raised for burst n mod 2 of pulse n/2, only after its last record, and the last W beat of every burst is accepted within 40 cycles of its last record. With no drop, each burst is written exactly once.
 
-The words of the four small RAMs start at zero in this harness (a ``setundef`` command in the script). Their contents only decide between HIT and STALE, which no property here tells apart, and a free start would pull every word into each step of the proof. The script reads the RTL without ``FORMAL``, so the RTL's own assertions are not part of these tasks. With them, the bounded run reached only step 175 of 312 in 12 minutes (abc bmc3) or step 118 in 6 minutes (smtbmc), so they are left to ``order``, which proves them at every depth with three-burst pulses and a free memory side. The same exactly-once property runs in simulation as ``a_once_read``, ``a_once_no_late`` and ``a_once_no_drop`` in ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds of the interface specification. The module also watches the memory side, checks only while every bound has held since reset, ``enable_i`` has stayed high and a reinitialized pulse has started, and prints at the end of a run whether the bounds were kept and how many responses it checked.
+The read data of the four small RAMs is left free in every cycle in this harness (a ``cutpoint`` command in the script). It only decides between HIT and STALE, which no property here tells apart, so the proof covers every memory content, and the RAM words stay out of each step. The script reads the RTL without ``FORMAL``, so the RTL's own assertions are not part of these tasks. With them, the bounded run reached only step 175 of 312 in 12 minutes (abc bmc3) or step 118 in 6 minutes (smtbmc), so they are left to ``order``, which proves them at every depth with three-burst pulses and a free memory side. The same exactly-once property runs in simulation as ``a_once_read``, ``a_once_no_late`` and ``a_once_no_drop`` in ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds of the interface specification. The module also watches the memory side, checks only while every bound has held since reset, ``enable_i`` has stayed high and a reinitialized pulse has started, and prints at the end of a run whether the bounds were kept and how many responses it checked.
 
 The map harness (``fail_map.sby``) is described in the failed-write map part of the state streamer design. The time base harness (``time_base.sby``, module ``jd_time_base_formal``) drives ``jd_time_base`` on its ports at the product addend (1 ns + 0xE000_0000 in 2^-32 ns) and a REF_INTERVAL of 1,000 ns. Servo step requests are free in every cycle, and software requests are held until taken, as the control holds them. It checks that the nanoseconds stay below 10^9 and that the time never decreases, except in the cycle that ``step_o`` names seven cycles ahead and at the wrap of the seconds. The same two properties run in simulation as ``a_tb_ns_range`` and ``a_tb_forward`` in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``.
 
 Results
 ~~~~~~~
 
-The map and time base rows below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of 10 to 15. The six streamer rows are from a later run of ``bash dv/formal/run.sh`` with only those tasks and ``FORMAL_JOBS=2`` on the same machine, beside other proofs (load average 5 to 20), which took 820 s of wall time. With the tasks spread over 8 free cores the wall time of ``make formal`` is set by the longest task, ``once``.
+The map and time base rows below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of 10 to 15. The streamer rows are from later runs of ``bash dv/formal/run.sh`` with only those tasks and ``FORMAL_JOBS=2`` on the same machine, beside other proofs (load average 5 to 20). The last of them, with ``once``, ``once_tight`` and ``reach_once``, took 527 s of wall time. With the tasks spread over 8 free cores the wall time of ``make formal`` is set by the longest task, ``once``.
 
 ========================  ===========================  ==========  ==================================  ==========
 Task                      Engine                       Depth       Result                              Time
@@ -163,8 +163,9 @@ Task                      Engine                       Depth       Result       
 ``sanity_reads``          abc bmc3                     40          fails at step 17 as intended        15 s
 ``sanity_writes``         abc bmc3                     90          fails at step 76 as intended        93 s
 ``reach_drop``            abc bmc3                     24          fails at step 12 as intended        13 s
-``once``                  abc bmc3                     312         pass                                819 s
-``once_tight``            abc bmc3                     160         fails at step 123 as intended       25 s
+``once``                  abc bmc3                     312         pass                                511 s
+``reach_once``            abc bmc3                     312         fails at step 292 as intended       172 s
+``once_tight``            abc bmc3                     160         fails at step 123 as intended       16 s
 ``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
 ``map_unit``              abc bmc3                     20          pass                                10 s
 ``reach_set``             abc bmc3                     20          fails as intended                   3 s
@@ -180,16 +181,15 @@ The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, whi
 
 ``time_base`` lets every request through from the first cycle after reset, so it covers a step requested with the reset resynchronization (its J is about cycle 68) and requests held while that resynchronization runs. ``time_base_late`` sends the first request 70 cycles after reset, when the reset resynchronization has ended, and ``reach_late_step`` shows that the step of such a request takes effect within its depth. A second step whose J falls after about cycle 131, for example one taken at the end of a step made at reset exit, is beyond both depths. At depth 140 without the late start the task had not finished step 134 after about 2 minutes. Neither task restricts the step amount. Two faults that the first form of this harness found were fixed in the time base: an out-of-range request taken at reset exit set the time back to 0, and a step of close to 10^9 ns taken close to 9 s
 
-The reach task of the exactly-once proof and its unbounded attempt are run only by name, because they take longer than the time limit of a task:
+The unbounded attempt at the exactly-once proof is run only by name, because it does not finish within the time limit of a task:
 
 =================  ===========  =========  ===============================================  ==========
 Task               Engine       Depth      Result                                           Time
 =================  ===========  =========  ===============================================  ==========
-``reach_once``     abc bmc3     312        fails at step 292 as intended                    591 s
 ``once_prove``     abc pdr      unbounded  undecided, stopped at frame 81 by a 600 s limit  600 s
 =================  ===========  =========  ===============================================  ==========
 
-Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response. ``once`` took 577 s alone on an idle machine, and from 799 s to 901 s with one or two other tasks beside it at a load average of 10 to 20, so its limit is 1,200 s. The times of ``reach_once`` and ``once_prove`` were taken with one other task beside them. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
+Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response, after 129 s. ``once`` took from 511 s to 819 s with one or two other tasks beside it at a load average of 5 to 20, so its limit is 1,200 s. The time of ``once_prove`` was taken with one other task beside it, when the small RAMs still started at zero instead of having free read data. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
 
 Other tasks are run only by name as well: ``map_unit_prove`` (abc pdr on the watched bit) was stopped undecided after about 7 minutes at frame 20, ``time_base_prove`` (abc pdr) was stopped undecided at a 600 s limit, and the short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) was stopped undecided at step 48 of 112 after about 7 minutes with abc bmc3.
 
@@ -198,6 +198,6 @@ What the proofs leave out
 
 The ``order`` proof holds at every depth, but only within its environment: the small configuration, one window of 96 bins at one state base, a gauge delay of 4 cycles, one request every two cycles, and ENABLE that rises again only through a reset, so a drain followed by a new enable without a reset is not covered. The harness launches at most 16,384 pulses after each reset, which keeps the 16-bit sequence numbers from wrapping. The streamer compares sequence numbers modulo 2^16 (the read interlock takes the sign of their difference), so a write whose B response is held back for 32,768 pulses or more would be taken for a newer one, and the order assertions, which compare sequence numbers for equality, would misjudge a stall of exactly 65,536 pulses. Such stalls are far outside the bounds of the interface specification and are not covered. The proof checks that every response is counted under its status, but not which status is right. The short-pulse harness, which checks every response status, the read-after-write interlock and the map bit over four pulses, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``. Every time base proof is bounded, so a fault that needs more cycles than its depth is not found.
 
-The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts and a reset in mid-pulse are not part of it, and a drain or a dropped attempt lies outside the conditions of exactly-once service. It starts the small RAMs at zero and does not include the RTL's own assertions, which ``order`` proves at every depth with three-burst pulses and a free memory side. An unbounded proof of exactly-once was not reached. Besides the ``once_prove`` run above, a k-induction run of the exactly-once properties on the streamer harness, with its invariants, three-burst pulses every 200 cycles, no drain or reset, and the bounds of the small configuration, failed at induction length 24 after about 8 minutes. Its counterexample starts in the middle of a pulse with two complete bursts waiting in the write buffer and two writes waiting for their B, a backlog that the bounds never let build up, and the next attempt is dropped. Closing it needs invariants that tie the age of each queued attempt and each outstanding read to the position in the pulse. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
+The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts and a reset in mid-pulse are not part of it, and a drain or a dropped attempt lies outside the conditions of exactly-once service. It does not include the RTL's own assertions, which ``order`` proves at every depth with three-burst pulses and a free memory side. An unbounded proof of exactly-once was not reached. Besides the ``once_prove`` run above, a k-induction run of the exactly-once properties on the streamer harness, with its invariants, three-burst pulses every 200 cycles, no drain or reset, and the bounds of the small configuration, failed at induction length 24 after about 8 minutes. Its counterexample starts in the middle of a pulse with two complete bursts waiting in the write buffer and two writes waiting for their B, a backlog that the bounds never let build up, and the next attempt is dropped. Closing it needs invariants that tie the age of each queued attempt and each outstanding read to the position in the pulse. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
 
 The time base harness holds the registers at the product addend, a REF_INTERVAL of 1,000 ns and a SER_LATENCY of 0, so changes of ADDEND, REF_INTERVAL or SER_LATENCY and the resynchronizations they start are not covered, and neither are the reference phase and the output PPS. The failed-write map's queue bound is unbounded, and its watched bit is proved to depth 20 only.

@@ -54,10 +54,10 @@ declare -A file_of=(
 # outcome than a counterexample or a pass is still a failure
 declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proofs (map_unit_prove,
-# time_base_prove, once_prove), the short-pulse streamer harness and the reach task of the
-# exactly-once proof (reach_once), which do not finish within the limit. The longest go first.
-order=(once order time_base_late time_base sanity_writes once_tight reach_rollover sanity_reads
-  reach_drop reach_step_back reach_late_step map_unit map_queue reach_set reach_full)
+# time_base_prove, once_prove) and the short-pulse streamer harness, which do not finish within
+# the limit. The longest go first.
+order=(once reach_once order time_base_late time_base sanity_writes once_tight reach_rollover
+  sanity_reads reach_drop reach_step_back reach_late_step map_unit map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else

@@ -30,10 +30,9 @@ reach_once: read_slang -D ONCE_REACH --top jd_stream_formal_once fakeram7_256x25
 once_tight: read_slang -D ONCE_PERIOD=112 --top jd_stream_formal_once fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal_bench.sv jd_stream_formal_once.sv
 once_prove: read_slang --top jd_stream_formal_once fakeram7_256x256.sv fakeram_256x64.sv jd_pkg.sv jd_ram_sp.sv jd_stream_fail_map.sv jd_stream_read.sv jd_stream_write.sv jd_state_streamer.sv jd_stream_formal_axi.sv jd_stream_formal_bench.sv jd_stream_formal_once.sv
 prep -top jd_stream_formal_once
-# Start the words of the small RAMs at zero. Their contents only choose between HIT and STALE,
-# which no property here tells apart, and a free start would pull every word into each step.
-memory_map t:$mem_v2 r:MEMID=*g_flops.mem_q %i
-setundef -zero -init t:$dff w:*g_flops.mem_q* %co1 %i
+# Leave the read data of the small RAMs free in every cycle. It only decides between HIT and
+# STALE, which no property here tells apart, and RAM words would be pulled into each step.
+cutpoint t:$mem_v2 r:MEMID=*g_flops.mem_q %i
 
 [files]
 ../../rtl/sim/fakeram7_256x256.sv
