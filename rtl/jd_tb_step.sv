@@ -6,12 +6,15 @@ module jd_tb_step (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
     input  logic                                   start_i,
+    input  logic                                   restart_i,
+    input  logic                                   retry_i,
     input  jd_pkg::step_t                          step_i,
     input  jd_pkg::tai_t                           time_i,
     input  jd_pkg::addend_t                        addend_i,
     input  logic             [jd_pkg::NsWidth-1:0] interval_i,
     input  jd_tb_pkg::mult_t                       ser_lead_i,
     output logic                                   busy_o,
+    output logic                                   early_o,
     output jd_pkg::step_t                          step_o,
     output logic                                   x_preload_o,
     output logic                                   x_load_o,
@@ -105,9 +108,11 @@ module jd_tb_step (
   assign adjust_wide = {{45{adjust_q[2]}}, adjust_q};
   assign lead_round = ser_lead_i + mult_t'(7);
 
-  // Count the sequence
+  // Count the sequence, or drop it to start again
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      count_q <= '0;
+    end else if (restart_i) begin
       count_q <= '0;
     end else if (count_q != '0) begin
       count_q <= count_q + 1'b1;
@@ -116,7 +121,7 @@ module jd_tb_step (
     end
   end
 
-  // Capture the request
+  // Capture the request, and keep it when a dropped sequence starts again
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_q <= '0;
@@ -124,7 +129,9 @@ module jd_tb_step (
       addend_q <= '0;
       interval_q <= '0;
     end else if (start_i && count_q == '0) begin
-      request_q <= step_i;
+      if (!retry_i) begin
+        request_q <= step_i;
+      end
       snap_q <= time_i;
       addend_q <= addend_i;
       interval_q <= interval_i;
@@ -337,6 +344,7 @@ module jd_tb_step (
   assign unused = ^{lead_round[2:0]};
 
   assign busy_o = (count_q != '0);
+  assign early_o = (count_q == SequenceWidth'(1)) || (count_q == SequenceWidth'(2));
   assign x_preload_o = (count_q == SequenceWidth'(AtTimeLoad - 3));
   assign x_load_o = (count_q == SequenceWidth'(AtTimeLoad - 2));
   assign x_value_o = x_count_q;
@@ -353,6 +361,8 @@ module jd_tb_step (
 
   // Invariants
   `JD_STEP_ASSERT(a_notice_once, step_o.valid |-> count_q == SequenceWidth'(AtNotice + 1))
+  `JD_STEP_ASSERT(a_restart_early, restart_i |-> early_o)
+  `JD_STEP_ASSERT(a_start_idle, start_i |-> count_q == '0)
   `JD_STEP_ASSERT(a_ns_in_range,
                   count_q > SequenceWidth'(AtDivStart) |-> new_ns_q < NsWidth'(NsPerSecond))
   `JD_STEP_ASSERT(

@@ -48,6 +48,9 @@ module jd_time_base (
   logic resync_request;
   logic addend_settled;
   logic start;
+  logic early;
+  logic restart;
+  logic retry_q;
   step_t request;
   step_t step_pending;
   logic busy;
@@ -137,7 +140,7 @@ module jd_time_base (
   end
 
   assign primed  = warmup_q == 2'd3;
-  assign blocked = busy || !primed;
+  assign blocked = busy || retry_q || !primed;
 
   // Hold a servo request that cannot start at once
   // A software request wins a free cycle because the control holds it until it is taken, while
@@ -161,7 +164,24 @@ module jd_time_base (
                           || (addend3_q != addend_snap_q);
   assign addend_settled = (addend1_q == tb_regs_i.addend) && (addend2_q == addend1_q)
                           && (addend3_q == addend2_q);
-  assign start = !blocked && (step_request || (resync_request && addend_settled));
+  assign start = retry_q ? !busy && addend_settled
+                 : !blocked && (step_request || (resync_request && addend_settled));
+
+  // Start a sequence again when its addend changes in its first two cycles
+  // STEP_BUSY rises only after the start cycle, so the control still takes an ADDEND write set up
+  // in that cycle. Such a write reaches the register two cycles later, and an earlier one can
+  // still be in the delay registers, so the run of 64 addends would be predicted from a stale value.
+  assign restart = early && (!addend_settled || addend3_q != addend_snap_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_q <= 1'b0;
+    end else if (restart) begin
+      retry_q <= 1'b1;
+    end else if (start) begin
+      retry_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     step_pending = request;
@@ -197,12 +217,15 @@ module jd_time_base (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(start),
+      .restart_i(restart),
+      .retry_i(retry_q),
       .step_i(step_pending),
       .time_i(time_q),
       .addend_i(addend3_q),
       .interval_i(tb_regs_i.ref_interval),
       .ser_lead_i(ser_lead),
       .busy_o(busy),
+      .early_o(early),
       .step_o(step_o),
       .x_preload_o(x_preload),
       .x_load_o(x_load),
@@ -453,6 +476,8 @@ module jd_time_base (
   `JD_TB_ASSERT(a_step_notice, step_o.valid |-> busy)
   `JD_TB_ASSERT(a_servo_held_started, servo_held_q.valid ##1 !servo_held_q.valid |-> busy)
   `JD_TB_ASSERT(a_primed_stays, primed |=> primed)
+  `JD_TB_ASSERT(a_addend_held, busy && !early |-> addend_settled && addend3_q == addend_snap_q)
+  `JD_TB_ASSERT(a_retry_once, start && retry_q |=> !restart ##1 !restart)
   `JD_TB_ASSERT(a_preloads_apart, !(x_preload && phase_preload))
   `JD_TB_ASSERT(a_x_value_held, x_preload |=> x_load && $stable(x_value))
   `JD_TB_ASSERT(a_phase_value_held, phase_preload |=> phase_load && $stable(phase_value))

@@ -13,7 +13,6 @@ module jd_time_base_formal (
   import jd_pkg::*;
 
   localparam int unsigned StepNotice = 7;
-  localparam int unsigned StartGap = 3;
 
   // Check a property: assert it, or assume it once another task has proved it, or leave it
   // out where a task only shows that a case is reached
@@ -181,30 +180,6 @@ module jd_time_base_formal (
     prev_time_q <= time_now;
   end
 
-`ifdef NARROW
-  // Count the cycles since the last change of the addend and since the last sequence start
-  logic started;
-  logic addend_changed;
-  logic [2:0] since_change_q;
-  logic [2:0] since_start_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      since_change_q <= 3'd1;
-      since_start_q  <= 3'(StartGap + 1);
-    end else begin
-      since_change_q <= addend_changed ? 3'd1 : (since_change_q == 3'(StartGap + 1) ?
-          since_change_q : since_change_q + 3'd1);
-      since_start_q <= started ? 3'd1 : (since_start_q == 3'(StartGap + 1) ?
-          since_start_q : since_start_q + 3'd1);
-    end
-  end
-
-  assign started = u_dut.start;
-  assign addend_changed = prev_valid_q && access_q && taken_q
-                          && (target_q == TargetAddendNs || target_q == TargetAddendFrac);
-`endif
-
 `ifdef INDUCTION
   // Flat sums of the step sequence and of the time since its snapshot, in 2^-32 ns
   localparam int unsigned TopBlock = (NsPerSecond - 64) / 64;
@@ -229,6 +204,7 @@ module jd_time_base_formal (
   flat_t elapsed;
   flat_t addend_flat;
   logic [41:0] elapsed_expect;
+  logic addend_landing;
 
   assign sequence_count = u_dut.u_step.count_q;
   assign stage_frac_sum = {1'b0, u_dut.u_step.snap_q.frac} + {1'b0, u_dut.u_step.request_q.frac};
@@ -242,6 +218,8 @@ module jd_time_base_formal (
                    + flat_t'(time_now.frac) - flat_t'(u_dut.u_step.snap_q.frac);
   assign elapsed_expect = 42'({u_dut.u_step.addend_q.ns, u_dut.u_step.addend_q.frac})
                           * 42'(sequence_count);
+  assign addend_landing = access_q && taken_q
+                          && (target_q == TargetAddendNs || target_q == TargetAddendFrac);
 `endif
 
   // Control rules as assumptions
@@ -270,12 +248,6 @@ module jd_time_base_formal (
       // PPS servo: a servo step only while the loop ran in the cycle before
       if (servo_step_i.valid) r_servo_step_loop : assume (loop_en_past_q);
 
-`ifdef NARROW
-      // Not a control rule: no sequence starts in the setup or access cycle of an addend write,
-      // nor before the new addend has reached the third delay register
-      if (addend_changed) n_no_start_at_write : assume (!started && since_start_q > 3'd1);
-      if (started) n_no_start_after_write : assume (since_change_q > 3'(StartGap));
-`endif
     end else begin
       assume (!setup_i && !servo_step_i.valid);
     end
@@ -373,18 +345,17 @@ module jd_time_base_formal (
       `JD_TBF_CHECK(u_dut.addend1_q == addend_past_q[0]);
       `JD_TBF_CHECK(u_dut.addend2_q == addend_past_q[1]);
       `JD_TBF_CHECK(u_dut.addend3_q == addend_past_q[2]);
-      if (since_change_q > 3'd1) `JD_TBF_CHECK(u_dut.addend1_q == tb_regs_q.addend);
-      if (since_change_q > 3'd2) `JD_TBF_CHECK(u_dut.addend2_q == u_dut.addend1_q);
-      if (since_change_q > 3'd3) `JD_TBF_CHECK(u_dut.addend3_q == u_dut.addend2_q);
-      `JD_TBF_CHECK(since_start_q == ((sequence_count == '0 || sequence_count > 6'(StartGap)) ?
-                                3'(StartGap + 1) : 3'(sequence_count)));
-      if (sequence_count != '0) begin
+      if (sequence_count != '0) `JD_TBF_CHECK(u_dut.addend_snap_q == u_dut.u_step.addend_q);
+      if (sequence_count > 6'd2) begin
         `JD_TBF_CHECK(u_dut.addend3_q == u_dut.u_step.addend_q);
         `JD_TBF_CHECK(u_dut.addend2_q == u_dut.u_step.addend_q);
         `JD_TBF_CHECK(u_dut.addend1_q == u_dut.u_step.addend_q);
         `JD_TBF_CHECK(tb_regs_q.addend == u_dut.u_step.addend_q);
-        `JD_TBF_CHECK(since_change_q > 3'(StartGap));
       end
+
+      // No addend write lands after the second cycle of a sequence or while it waits to restart
+      if (sequence_count >= 6'd2 || u_dut.retry_q) `JD_TBF_CHECK(!addend_landing);
+      if (u_dut.retry_q) `JD_TBF_CHECK(sequence_count == '0);
 
       // The time has advanced by one addend per cycle since the snapshot
       if (sequence_count != '0) begin
@@ -444,7 +415,7 @@ module jd_time_base_formal (
         `JD_TBF_CHECK(u_dut.u_step.top_flag_q
                 == (u_dut.u_step.new_ns_q[NsWidth-1:6] == (NsWidth - 6)'(TopBlock)));
       end
-      if (sequence_count != '0) begin
+      if (sequence_count != '0 || u_dut.retry_q) begin
         `JD_TBF_CHECK(u_dut.u_step.request_q.valid || u_dut.u_step.request_q == '0);
         `JD_TBF_CHECK(u_dut.u_step.snap_q.ns < 30'(NsPerSecond));
         `JD_TBF_CHECK(u_dut.u_step.request_q.ns < 31'sd1_000_000_000);

@@ -45,9 +45,7 @@ declare -A file_of=(
 )
 # Tasks that fail on a listed known issue: a counterexample is reported as XFAIL, and any other
 # outcome than a counterexample or a pass is still a failure
-declare -A known_issue=(
-  [time_base]="a sequence that starts in the setup or access cycle of an accepted ADDEND write, or up to three cycles after it, runs on the old addend"
-)
+declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proof once_prove, the
 # short-pulse streamer harness, and the exactly-once proof with its reach task (once, reach_once),
 # which do not finish within the limit. The longest go first.

@@ -38,11 +38,11 @@ reach_addend: abc bmc3
 
 [script]
 time_base: read_slang -D FRAC_SET --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
-time_base_prove: read_slang -D NARROW -D INDUCTION -D FRAC_SET --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
-time_base_exact: read_slang -D NARROW -D INDUCTION -D EXACT -D FRAC_SET --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
-reach_step_back: read_slang -D REACH -D NARROW -D FRAC_SET -D REACH_STEP_BACK --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
-reach_rollover: read_slang -D REACH -D NARROW -D FRAC_SET -D REACH_ROLLOVER --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
-reach_addend: read_slang -D REACH -D NARROW -D FRAC_SET -D REACH_ADDEND --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
+time_base_prove: read_slang -D INDUCTION -D FRAC_SET --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
+time_base_exact: read_slang -D INDUCTION -D EXACT -D FRAC_SET --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
+reach_step_back: read_slang -D REACH -D FRAC_SET -D REACH_STEP_BACK --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
+reach_rollover: read_slang -D REACH -D FRAC_SET -D REACH_ROLLOVER --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
+reach_addend: read_slang -D REACH -D FRAC_SET -D REACH_ADDEND --top jd_time_base_formal jd_pkg.sv jd_tb_pkg.sv jd_tb_scale.sv jd_tb_step.sv jd_tb_multiples.sv jd_tb_countdown.sv jd_tb_pulse_word.sv jd_time_base.sv jd_time_base_formal.sv
 prep -top jd_time_base_formal
 
 [files]
