@@ -78,3 +78,7 @@ loop_ref_loss_twice_ARGS := +test=loop_ref_loss_twice +seed=18
 RUNS += win_overlap_step
 win_overlap_step_BUILD := timing
 win_overlap_step_ARGS := +test=win_overlap_step +seed=19
+
+RUNS += addend_step_race
+addend_step_race_BUILD := timing
+addend_step_race_ARGS := +test=addend_step_race +seed=20

@@ -642,3 +642,152 @@ task automatic test_win_overlap_step();
   end
   wr(RegCtrl, 0);
 endtask
+
+// Time expected after one addend change in the increment of cycle change, and one step in cycle effect
+typedef struct {
+  longint base_cycle;
+  tfix_t base_time;
+  tfix_t old_addend;
+  longint change;
+  tfix_t new_addend;
+  longint effect;
+  tfix_t delta;
+} race_plan_t;
+
+function automatic tfix_t race_time(race_plan_t plan, longint c);
+  tfix_t value;
+  if (c <= plan.change) begin
+    value = plan.base_time + tfix_t'(c - plan.base_cycle) * plan.old_addend;
+  end else begin
+    value = plan.base_time + tfix_t'(plan.change - plan.base_cycle) * plan.old_addend
+            + tfix_t'(c - plan.change) * plan.new_addend;
+  end
+  if (plan.effect >= 0 && c >= plan.effect) value += plan.delta;
+  return value;
+endfunction
+
+// Compare the recorded time with the plan in every cycle, and check that it never moves back
+function automatic void check_race_trace(race_plan_t plan, longint first, longint last, string what);
+  int bad = 0;
+  int back = 0;
+  for (longint c = first; c <= last; c++) begin
+    if (!time_trace.exists(c)) begin
+      check(0, $sformatf("%s: time not recorded in cycle %0d", what, c));
+      return;
+    end
+    if (time_trace[c] != race_time(plan, c)) begin
+      if (bad < 4) begin
+        check(0, $sformatf("%s: time %s in cycle %0d, expected %s", what, tfix_str(time_trace[c]), c,
+                           tfix_str(race_time(plan, c))));
+      end
+      bad++;
+    end
+    if (c > first && time_trace[c] < time_trace[c-1]) begin
+      if (back < 4) begin
+        check(0, $sformatf("%s: time moved back from %s to %s in cycle %0d", what,
+                           tfix_str(time_trace[c-1]), tfix_str(time_trace[c]), c));
+      end
+      back++;
+    end
+  end
+  if (bad > 4) check(0, $sformatf("%s: %0d more cycles differ", what, bad - 4));
+  if (back > 4) check(0, $sformatf("%s: %0d more backward moves", what, back - 4));
+  $display("[%0d] %s: time checked in cycles %0d to %0d, %0d differ, %0d backward", cycle, what, first,
+           last, bad, back);
+endfunction
+
+// Read the TIME registers and compare them with the plan
+task automatic check_race_read(race_plan_t plan, string what);
+  tfix_t value;
+  longint setup;
+  read_time(value, setup);
+  check(value == race_time(plan, setup),
+        $sformatf("%s: TIME reads %s in cycle %0d, expected %s", what, tfix_str(value), setup,
+                  tfix_str(race_time(plan, setup))));
+endtask
+
+// Read STATUS.STEP_BUSY set up in cycles effect - 1 and effect + 1
+task automatic check_busy_end(longint effect, string what);
+  logic [31:0] rdata1, rdata2;
+  bit err1, err2;
+  longint access;
+  wait_until(effect - 2);
+  apb_pair(0, RegStatus, '0, 0, RegStatus, '0, rdata1, rdata2, err1, err2, access);
+  check(access == effect, $sformatf("%s: STATUS pair set up in cycle %0d, expected %0d", what, access - 1,
+                                    effect - 1));
+  check(rdata1[StatusStepBusy] && !rdata2[StatusStepBusy],
+        $sformatf("%s: STEP_BUSY read %0d in cycle %0d and %0d in cycle %0d, expected 1 and 0", what,
+                  rdata1[StatusStepBusy], effect - 1, rdata2[StatusStepBusy], effect + 1));
+endtask
+
+// ADDEND writes that meet the start of a sequence: the sequence starts again on the new addend
+task automatic test_addend_step_race();
+  localparam tfix_t FracAddend = tfix_t'(64'h1_F000_0000);
+  localparam tfix_t NsAddend = tfix_t'(64'h2_F000_0000);
+  race_plan_t plan;
+  logic [31:0] rdata1, rdata2;
+  bit err1, err2;
+  longint r_cycle, access, effect;
+  trace_time = 1;
+
+  // Reset the block and find cycle R
+  rst_n = 0;
+  wait_cycles(5);
+  @(negedge clk);
+  rst_n = 1;
+  r_cycle = cycle + 2;
+
+  // Set up an ADDEND_FRAC write in R + 3, the cycle in which the reset resynchronization starts
+  wait_until(r_cycle + 2);
+  apb(1, RegLoopAddendFrac, 32'hF000_0000, rdata1, err1, access);
+  check(access == r_cycle + 4, $sformatf("ADDEND_FRAC access in cycle R + %0d, expected R + 4",
+                                         access - r_cycle));
+  check(!err1, "ADDEND_FRAC write set up in R + 3 answered PSLVERR");
+  $display("[%0d] ADDEND_FRAC write set up in cycle R + 3 taken", cycle);
+
+  // The write reaches tb_regs_i in R + 5, which restarts the resynchronization in R + 8, the first
+  // cycle with the same addend in it and the three before, so J is R + 72
+  plan.base_cycle = r_cycle + 3;
+  plan.base_time = 0;
+  plan.old_addend = Addend;
+  plan.change = access + 4;
+  plan.new_addend = FracAddend;
+  plan.effect = -1;
+  plan.delta = 0;
+  check_race_read(plan, "during the reset resynchronization");
+  effect = r_cycle + 8 + StepCycles;
+  check_busy_end(effect, "reset resynchronization");
+  check_race_read(plan, "after the reset resynchronization");
+  rd(RegLoopAddendFrac, rdata1);
+  check(rdata1 == 32'hF000_0000, $sformatf("ADDEND_FRAC reads 0x%08h", rdata1));
+  rd(RegWriteRefusal, rdata1);
+  check(rdata1 == 0, $sformatf("WRITE_REFUSAL 0x%08h after a taken write", rdata1));
+  wait_until(r_cycle + 300);
+  for (longint c = r_cycle; c <= r_cycle + 3; c++) begin
+    check(time_trace.exists(c) && time_trace[c] == 0, $sformatf("time not 0 in cycle R + %0d", c - r_cycle));
+  end
+  check_race_trace(plan, r_cycle + 3, r_cycle + 290, "ADDEND write at the reset resynchronization");
+
+  // Write ADDEND_NS and CMD.STEP back to back. The step is taken two cycles before the new addend
+  // reaches the counter, so it restarts in a + 5 and lands in a + 69.
+  set_step(25, 32'h8000_0000);
+  wait_cycles(20);
+  read_time(plan.base_time, plan.base_cycle);
+  plan.old_addend = FracAddend;
+  plan.new_addend = NsAddend;
+  plan.delta = step_amount(25, 32'h8000_0000);
+  apb_pair(1, RegLoopAddendNs, 32'h2, 1, RegCmd, 32'h8, rdata1, rdata2, err1, err2, access);
+  check(!err1, "ADDEND_NS write answered PSLVERR");
+  check(!err2, "CMD.STEP straight after an ADDEND_NS write answered PSLVERR");
+  plan.change = access + 4;
+  plan.effect = access + 5 + StepCycles;
+  $display("[%0d] ADDEND_NS access in cycle %0d, CMD.STEP behind it, step expected in cycle %0d", cycle,
+           access, plan.effect);
+  check_race_read(plan, "during the step");
+  check_busy_end(plan.effect, "step behind an ADDEND write");
+  check_race_read(plan, "after the step");
+  wait_until(plan.effect + 200);
+  check_race_trace(plan, plan.base_cycle, plan.effect + 190, "CMD.STEP behind an ADDEND write");
+  trace_time = 0;
+  time_trace.delete();
+endtask

@@ -1219,6 +1219,7 @@ task automatic run_test(string name);
     "loop_write_rules": test_loop_write_rules();
     "loop_ref_loss_twice": test_loop_ref_loss_twice();
     "win_overlap_step": test_win_overlap_step();
+    "addend_step_race": test_addend_step_race();
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       errors++;
