@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The cases R4-1 to R4-12 came from the servo, sample-path, formal and coverage work that followed, and R4-5 replaces the rule of R3-2. The last column names the test or run that covers the case. A run named there is a ``make test`` run unless another target is given, and its result is in the README.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The cases R4-1 to R4-13 came from the servo, sample-path, formal and coverage work that followed, and R4-5 replaces the rule of R3-2. The last column names the test or run that covers the case. A run named there is a ``make test`` run unless another target is given, and its result is in the README.
 
 .. list-table::
    :header-rows: 1
@@ -202,3 +202,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - low
      - Only a launch advances the number, and an ARM rewrites the current entry with the number it holds.
      - ``top_step_open_window_arm_tag``, ``regs_unit``
+   * - R4-13
+     - A step or resynchronization that started in the setup or access cycle of an accepted ADDEND write, or in the three cycles after it, predicted its load from the old addend. For the resynchronization after reset and an ADDEND_FRAC write set up in R + 3, the time moved back at J by 59 times the increase of the addend, with no step notice.
+     - high
+     - In its first two cycles a sequence compares the addend register and its three delay registers with the addend it sampled. On a difference it starts again with the same request once the addend has settled, and STEP_BUSY stays 1, so J comes up to five cycles later and the time stays exact.
+     - ``make formal`` (``time_base``, ``time_base_prove``, ``time_base_exact``), ``addend_step_race``

@@ -122,6 +122,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - The same run with the phase accuracy target checked over the pulses before lock. Known issue, see the README.
    * - ``step_busy_hold``, ``ref_step_edge``, ``step_catchup``, ``armed_latency``, ``launch_residual``
      - A CMD.STEP held until the time base takes it, reference edges placed around a step, a step while the scheduler catches up, latency and addend writes refused while armed and applied when disarmed, and the launch residual on every launch.
+   * - ``addend_step_race``
+     - An ADDEND_FRAC write set up in R + 3, the cycle in which the reset resynchronization starts, and an ADDEND_NS write with CMD.STEP straight behind it. Both writes are taken and restart the sequence. STEP_BUSY must fall exactly at the J that the restart rule gives (R + 72 for the resynchronization, and two cycles later than on a free time base for the step), and the time in every cycle and through the TIME registers must follow the counting rule with the step at J and never move back.
    * - ``top_random_cfg``, ``top_random_cfg_b``, ``top_midtrace``, ``top_hostbp_select``
      - Random selection, averaging, gauge, output mode and high-pass settings at every pulse boundary, configuration changes written mid-trace (including the period), and host backpressure with a selection, with every trace scoreboarded.
    * - ``top_counters``, ``top_irq``, ``servo_top_irq``, ``win_pending_irq``
@@ -285,7 +287,7 @@ Of the streamer runs, only ``streamer_map_deadline`` hits ``cg_map_deadline``. I
 Protocol models and formal
 --------------------------
 
-``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the SymbiYosys proofs of the state streamer, its failed-write map and the time base, at small sizes set by parameters of the same RTL. The failed-write map's queue bound and its answers are proved without a depth bound by k-induction, and so are the time base's properties under two assumptions that the design document states. The streamer tasks are bounded, with each depth stated. A task that fails, stays undecided, times out or leaves no result fails the target, except a counterexample on a task listed as a known issue: the time base task with every write rule of the control fails that way. Every proved property also runs in simulation as a concurrent assertion, in the streamer's and the map's RTL and, for the time base, in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. The streamer model section of the design document gives the sizes, properties, engines, depths, results and times.
+``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the SymbiYosys proofs of the state streamer, its failed-write map and the time base, at small sizes set by parameters of the same RTL. The failed-write map's queue bound and its answers are proved without a depth bound by k-induction, and so are the time base's properties under one assumption that the design document states (four values of the addend's fraction). The streamer tasks are bounded, with each depth stated. A task that fails, stays undecided, times out or leaves no result fails the target, except a counterexample on a task that the script lists as a known issue, and no task is listed. Every proved property also runs in simulation as a concurrent assertion, in the streamer's and the map's RTL and, for the time base, in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. The streamer model section of the design document gives the sizes, properties, engines, depths, results and times.
 
 The streamer is proved to read and write every record exactly once under the bounds for exactly-once service in the state streamer section of the interface specification, at its small configuration and to depth 312, which covers a reinitialized pulse and the pulse after it. That task takes longer than the CI limit of a task and is run by name, and ``make formal`` runs only its check that the properties fail below the period bound. In simulation the same property is checked by ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds. It watches the memory side and checks only while every bound has held since reset and ENABLE has stayed high, so at the end of each run it prints whether the bounds were kept and how many responses it checked. A run that breaks a bound on purpose is checked only up to that point.
 

@@ -144,14 +144,14 @@ The rule that refuses the addend and latency writes while the scheduler is armed
 
 The same properties run in simulation as ``a_tb_ns_range``, ``a_tb_forward``, ``a_tb_forward_step`` and ``a_tb_count`` in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. ``a_tb_count`` is stronger than the last formal property: it checks the counting rule in every cycle from the seventh after reset, on the time as one number of 2^-32 ns.
 
-With every rule above, ``time_base`` fails at step 70, and the script lists it as a known issue. In the counterexample the resynchronization that leaving reset starts begins in the setup cycle of an ADDEND_FRAC write. STATUS.STEP_BUSY is still 0 in that cycle, so the control takes the write. The resynchronization predicts the time at its cycle J from the addend that it sampled when it started, while the counter uses the new addend four cycles after the write, so at J the time moves back by 59 times the increase of the addend, with no step notice. Any sequence that starts in the setup or access cycle of an accepted addend write meets the same fault: the reset resynchronization, one started by a REF_INTERVAL or SER_LATENCY write just before, or a servo step in the cycle after LOOP_EN is cleared. A software or servo step taken in the three cycles after the access cycle, before the new addend has reached the third delay register, also runs on the old addend, and its J then misses T(J-1) + A + Δ. That second case follows from the RTL and was not run as a separate task.
+``time_base`` passes with every rule above. Before the time base restarted a sequence whose addend changes in its first two cycles (timing design section), this task failed at step 70. In that counterexample the resynchronization that leaving reset starts began in the setup cycle of an ADDEND_FRAC write. STATUS.STEP_BUSY was still 0 in that cycle, so the control took the write, and at J the time moved back by 59 times the increase of the addend, with no step notice. The timing test ``addend_step_race`` runs this case through APB, and a CMD.STEP straight after an ADDEND_NS write as well. Depth 75 reaches J of a sequence that starts in R + 3 (step 70), but the latest J of a restarted one is step 75, just beyond it. A run at depth 76 also passed, in 511 s of wall time, which is over the time limit of a task, so CI runs depth 75.
 
-``time_base_prove`` and ``time_base_exact`` prove the four properties without a depth bound by k-induction, under two further assumptions that are not control rules. No sequence starts in the setup or access cycle of an accepted addend write or in the three cycles after its access cycle, which leaves out the fault above. The fraction of ADDEND is 0, 1, 0xE000_0000 (the product) or 0xFFFF_FFFF, while ADDEND_NS takes every value from 1 to 7. Every other register, the step amounts and the times are free. The harness adds invariants: the carry, top-block and next-second flags of the counter, the addend delay registers against the register's history, the time since a sequence's snapshot as the number of cycles times the addend, and each stage of the step sequence (fraction sum and carries, nanosecond sum and its reduction below 10^9, seconds, top-block flag) as a flat sum of the snapshot, the step and 64 addends. ``time_base_prove`` proves the invariants and the first three properties. ``time_base_exact`` assumes them and proves the fourth, which is sound because the first task proves them for every reachable state under the same assumptions, and it keeps each task below three minutes (as one task they took 341 s in an earlier run). In a copy of the RTL in which the step sequence adds the fraction of 32 addends instead of 64 (a planted fault in that copy only), a bounded run with the assumptions of ``time_base_prove`` fails at step 70, where only the fourth property can fail, and ``time_base_prove`` fails its induction step on an invariant of the step sequence. The first three properties alone do not see that fault, because its error is smaller than one addend.
+``time_base_prove`` and ``time_base_exact`` prove the four properties without a depth bound by k-induction, under one further assumption that is not a control rule. The fraction of ADDEND is 0, 1, 0xE000_0000 (the product) or 0xFFFF_FFFF, while ADDEND_NS takes every value from 1 to 7. Every other register, the step amounts and the times are free. The harness adds invariants: the carry, top-block and next-second flags of the counter, the addend delay registers against the register's history, the addend of a sequence from its third cycle on, no accepted addend write landing from a sequence's second cycle on or while it waits to restart, the time since a sequence's snapshot as the number of cycles times the addend, and each stage of the step sequence (fraction sum and carries, nanosecond sum and its reduction below 10^9, seconds, top-block flag) as a flat sum of the snapshot, the step and 64 addends. ``time_base_prove`` proves the invariants and the first three properties. ``time_base_exact`` assumes them and proves the fourth, which is sound because the first task proves them for every reachable state under the same assumptions, and it keeps each task below three minutes (as one task they took 341 s in an earlier run). In a copy of the RTL in which the step sequence adds the fraction of 32 addends instead of 64 (a planted fault in that copy only), ``time_base`` fails at step 70, where only the fourth property can fail, and ``time_base_prove`` fails its induction step. The first three properties alone do not see that fault, because its error is smaller than one addend.
 
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of 10 to 15, which took 227 s of wall time. The map and time base rows are from a later run of those tasks alone with ``bash dv/formal/run.sh DIR TASK...`` and ``FORMAL_JOBS=3``, at a load average of about 15, which took 164 s of wall time. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
+The figures below are from one run of ``make formal`` with ``FORMAL_JOBS=2`` on a shared 8-core machine with a load average of 10 to 15, which took 227 s of wall time. The map rows are from a later run of those tasks alone with ``bash dv/formal/run.sh DIR TASK...`` and ``FORMAL_JOBS=3``, at a load average of about 15. The time base rows are from runs of those six tasks with the same script, up to three at a time, at a load average of 8 to 9. With the tasks spread over 8 free cores the wall time is set by the longest task, ``bounds``.
 
 ========================  ===========================  ==========  ==================================  ==========
 Task                      Engine                       Depth       Result                              Time
@@ -164,15 +164,15 @@ Task                      Engine                       Depth       Result       
 ``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
 ``reach_set``             abc bmc3                     20          fails as intended                   2 s
 ``reach_full``            abc bmc3                     20          fails as intended                   2 s
-``time_base``             abc bmc3                     75          fails at step 70, known issue       44 s
-``time_base_prove``       smtbmc yices, k-induction    unbounded   pass                                164 s
-``time_base_exact``       smtbmc yices, k-induction    unbounded   pass                                151 s
-``reach_step_back``       abc bmc3                     75          fails as intended                   22 s
-``reach_rollover``        abc bmc3                     75          fails as intended                   43 s
-``reach_addend``          abc bmc3                     80          fails as intended                   3 s
+``time_base``             abc bmc3                     75          pass                                87 s
+``time_base_prove``       smtbmc yices, k-induction    unbounded   pass                                81 s
+``time_base_exact``       smtbmc yices, k-induction    unbounded   pass                                101 s
+``reach_step_back``       abc bmc3                     75          fails as intended                   19 s
+``reach_rollover``        abc bmc3                     75          fails as intended                   18 s
+``reach_addend``          abc bmc3                     80          fails as intended                   1 s
 ========================  ===========================  ==========  ==================================  ==========
 
-The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, and under the assumptions of ``time_base_prove`` a backward step (step 70), a nanosecond rollover (step 71) and a written addend reaching the counter (step 75) in the time base. The time base reach tasks leave out the other properties. ``once_tight`` runs the exactly-once harness with a period of 112 cycles, below the bound of 123, and fails at step 123, where the first bin of the second pulse is answered LATE. It shows that the exactly-once properties can fail and that the period bound is needed.
+The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read and the first accepted write in ``bounds``, a lookup of a set bit and a low BREADY in the map, and under the assumptions of ``time_base_prove`` a backward step (step 70), a nanosecond rollover (step 71) and a written addend reaching the counter (step 11) in the time base. The time base reach tasks leave out the other properties. ``once_tight`` runs the exactly-once harness with a period of 112 cycles, below the bound of 123, and fails at step 123, where the first bin of the second pulse is answered LATE. It shows that the exactly-once properties can fail and that the period bound is needed.
 
 The exactly-once proof is run only by name, because it takes longer than the time limit of a task:
 
@@ -195,4 +195,4 @@ Every streamer proof is bounded, so a fault that needs more cycles than the dept
 
 The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts, a drain, a reset and a drop forced by the memory side are not part of it. It starts the small RAMs at zero and does not include the RTL's own assertions. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
 
-The time base is proved only when no sequence starts in the setup or access cycle of an accepted addend write or in the three cycles after it, which leaves out the known issue above, and only for four values of the addend's fraction. Before the fourth property was added, k-induction with every fraction free gave no result in 10 to 13 minutes at depths 8 and 10 with yices and at depth 8 with bitwuzla, and with the top four bits and bit 0 of the fraction free it gave none in about 9 minutes. With every fraction free and the product of count and addend replaced by one invariant for each count value, ``time_base_prove`` gave no result in 11 minutes. A bounded run with every fraction free found the counterexample of ``time_base`` at step 70 in 179 s. The reference phase, the output PPS and the scheduler's ARMED rule are not part of the harness, and reset is applied only at the start. The failed-write map's queue bound and its watched bit are proved without a depth bound.
+The time base is proved only for four values of the addend's fraction. The time base's own RTL assertions (among them ``a_addend_held`` and ``a_retry_once``) are not part of its proofs, whose models hold only the harness's assertions, and run only in simulation. Before the fourth property was added, k-induction with every fraction free gave no result in 10 to 13 minutes at depths 8 and 10 with yices and at depth 8 with bitwuzla, and with the top four bits and bit 0 of the fraction free it gave none in about 9 minutes. With every fraction free and the product of count and addend replaced by one invariant for each count value, ``time_base_prove`` gave no result in 11 minutes. Before the restart was added, a bounded run with every fraction free found the counterexample of ``time_base`` at step 70 in 179 s, and no bounded run with every fraction free has been made since. The reference phase, the output PPS and the scheduler's ARMED rule are not part of the harness, and reset is applied only at the start. The failed-write map's queue bound and its watched bit are proved without a depth bound.

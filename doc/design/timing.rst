@@ -43,6 +43,8 @@ The time at the request, the step and the run can add up to almost 2·10^9 ns, f
 
 A servo request that cannot start at once, because the sequence is running or a software request has the cycle, is kept in a one-entry register and offered again in every cycle until it starts. The software request needs no such register, because the control keeps ``sw_step_i`` valid until the sequence starts, and STATUS.STEP_BUSY covers that wait.
 
+The run of 64 addends is correct only if the counter uses the sampled addend in every cycle up to J - 1. The control refuses ADDEND writes while STATUS.STEP_BUSY is 1, but ``step_busy_o`` rises only in r + 1, so a write set up in r is still taken and reaches ``tb_regs_i`` in r + 2, and a write taken a few cycles before r can still be in the three delay registers. In r + 1 and r + 2 the time base therefore compares the register and its three delayed copies with the sampled addend. On a difference it clears the sequence count and sets ``retry_q``, which keeps ``step_busy_o`` at 1 and makes the sequence start again, with the request it already holds, in the first cycle in which the register and the delay registers agree. Every write that can cause this lands by r + 2, so the new start samples the final addend and a second restart cannot happen (assertion ``a_retry_once``). From r + 3 on, ``a_addend_held`` checks that the addend stays the sampled one. The compare is four 37-bit equalities on registers feeding two small registers, which is short next to the 1,875 ps period, and the normal path keeps its 64-cycle latency.
+
 For the first three cycles after reset a 2-bit counter keeps ``step_busy_o`` at 1 and holds off any sequence. The addend reaches the third delay register only in R + 3, and a sequence started earlier would predict the run with an addend of 0 and load a time that lies behind the running one.
 
 Every add of the sequence runs on one 33-bit adder, one operation per cycle, and the sequence count selects its operands and the register that takes the sum. A subtraction adds the inverted operand with a carry-in of 1, so bit 32 of the sum is the borrow or the sign. The reduction subtracts the interval, shifted down by one bit each cycle, whenever bit 32 shows that it fits, so there is no divider. The 48-bit seconds add is split into two halves with the carry kept in bit 24 of the low half. The arithmetic ends in cycle r + 48, well before the loads, so sharing the adder costs the step no latency. Only the round-up of the output lead keeps an adder of its own, because the lead can change between two cycles of the sequence. The carry look-ahead of the counter is recomputed at the load from the loaded fraction and the addend of cycle J.
@@ -120,7 +122,6 @@ Known limitations
 -----------------
 
 * The arm placement in cycle s + 9 and the descriptor offset use multiples of a later cycle than the value they go with. They are exact only while ADDEND is constant, which the control ensures while the scheduler is armed or arming. A bench that drives the scheduler alone must do the same.
-* A change of ADDEND during a step makes the step inaccurate. The control refuses ADDEND writes only while the scheduler is armed, so the rule for a step in progress is left to software.
 * The time base's hold of a servo step is tested by forcing its servo request port at the top level, not with a step made by the servo loop itself.
 * The units are exercised by the top-level timing tests, and by no unit testbench of their own.
 * Slow-corner timing has been run after synthesis only. Placement, routing and the timing of the reset release have not been run for these units.

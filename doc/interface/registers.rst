@@ -28,7 +28,7 @@ PSLVERR is asserted, and a write has no effect, in these cases:
 * CMD.STEP while SERVO_CTRL.LOOP_EN is 1 and STEP_NS or STEP_FRAC is not 0, because the servo would take the step for a phase error (a step of whole seconds, with both 0, is taken),
 * a write to ADDEND_NS, ADDEND_FRAC, SER_LATENCY or DES_LATENCY while STATUS.ARMED is 1 or an ARM is in progress (the same condition that refuses a second ARM), because the scheduler's countdown and launch lead are derived from them,
 * a write to REF_INTERVAL, SER_LATENCY, DES_LATENCY, ADDEND_NS or ADDEND_FRAC while SERVO_CTRL.LOOP_EN is 1, because the servo would take the change for a phase error,
-* a write to ADDEND_NS or ADDEND_FRAC while STATUS.STEP_BUSY is 1, whatever LOOP_EN and the scheduler hold, because a step in progress assumes the addend it started with,
+* a write to ADDEND_NS or ADDEND_FRAC while STATUS.STEP_BUSY is 1, whatever LOOP_EN and the scheduler hold, because a step or resynchronization in progress predicts the time from the addend it started with,
 * CMD.ARM while ENABLE is 0, while the scheduler is armed, or while an earlier ARM is still in progress, that is, not yet answered by STATUS.ARMED or IRQ ARM_REFUSED (see `APPLY and arming`_). The refusal is also reported through IRQ ARM_REFUSED.
 
 A CMD write of which one bit is refused is refused as a whole. Every refusal is decided in the setup cycle of the transfer, from the registers and the status as they stand in that cycle, and a condition that arises only in the access cycle does not refuse the write.
@@ -56,7 +56,7 @@ Address  Name            Type    Reset        Fields
 0x028    WRITE_REFUSAL   RO      0x0          Last write refused by a timing rule: [0] ARMED, [1] LOOP_EN, [2] STEP_BUSY, [27:16] byte address
 =======  ==============  ======  ===========  ==============================================================
 
-STATUS.IDLE reads 1 after reset and is described under `Reset and drain`_. STATUS.STEP_BUSY is 1 from the cycle after the access cycle of an accepted CMD.STEP until the time base has finished the step, and while the time base resynchronizes after reset, in the three cycles after reset before that resynchronization starts, or after a change of REF_INTERVAL, SER_LATENCY or ADDEND. Because it is already 1 in that first cycle, a CMD.STEP that follows another one back to back is refused. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set.
+STATUS.IDLE reads 1 after reset and is described under `Reset and drain`_. STATUS.STEP_BUSY is 1 in the three cycles after reset (R to R + 2), from the cycle after the access cycle of an accepted CMD.STEP until the time base has finished that step, and from the cycle after any step or resynchronization starts until the cycle before its cycle J, a restart included (see the timing section). Because it is already 1 in the cycle after the access cycle, a CMD.STEP that follows another one back to back is refused. A write to REF_INTERVAL, SER_LATENCY or ADDEND starts a resynchronization only once the time base is free and, for ADDEND, once the new value has been on the time base's input for four cycles. STEP_BUSY reads 0 until the cycle after that start, so an ADDEND write or a CMD.STEP set up in between is taken. A step or resynchronization whose start meets such an ADDEND write (taken in an access cycle from three cycles before its start cycle to one cycle after it) is restarted on the new addend, which delays its cycle J by up to five cycles and keeps the time exact. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set.
 
 WRITE_REFUSAL is loaded in the access cycle of every write that a timing rule refuses, and a read whose setup cycle follows that access cycle returns the new value. Bits [2:0] give every timing rule that refused the write, from the conditions of its setup cycle, and [27:16] hold ``paddr_i`` of the write. A bit is set only when its rule applies to the register written:
 

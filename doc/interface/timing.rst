@@ -44,7 +44,7 @@ SER_LATENCY   The output PPS from cycle J of the resynchronization that the chan
 DES_LATENCY   Timestamps of reference edges whose word arrives in cycle a + 64 or later. An edge whose word arrives earlier can use either value.
 ============  ==========================================================================================
 
-A step in progress assumes the addend that was current when it started, so the control also refuses a write to ADDEND_NS or ADDEND_FRAC while STATUS.STEP_BUSY is 1.
+A step or resynchronization predicts the time at its cycle J from the addend it started with, so the control also refuses a write to ADDEND_NS or ADDEND_FRAC while STATUS.STEP_BUSY is 1. A write that is taken just before STATUS.STEP_BUSY rises restarts the sequence, as described under `Time steps`_.
 
 Time steps
 ~~~~~~~~~~
@@ -67,11 +67,13 @@ r + 57                         ``step_o.valid`` is 1 and ``step_o`` holds the re
 r + 64 (cycle J)               The step takes effect: T(J) = T(J-1) + A + Δ.
 =============================  ==============================================================
 
+A sequence runs on A(r - 3), the addend that the counter uses in cycle r. When the addend on ``tb_regs_i`` in any cycle from r - 2 to r + 2 differs from A(r - 3), the sequence is restarted. The restart takes place in r + 1 when the difference lies in r - 2 to r + 1, and in r + 2 otherwise. The request is kept and ``step_busy_o`` stays 1. The sequence then starts again in the first cycle r' after the restart in which the addend on ``tb_regs_i`` is the same as in each of the three cycles before it. It samples the time, the addend, REF_INTERVAL and SER_LATENCY in r' but keeps the step fields of r, and the table above applies from r', so ``step_o`` is valid in r' + 57 and J = r' + 64. ``step_busy_o`` is 1 from r + 1 to J - 1 without a gap. Under the control's write rules the writes that cause a restart are those to ADDEND_NS or ADDEND_FRAC taken in access cycles r - 3 to r + 1, because STATUS.STEP_BUSY still reads 0 in cycle r. A sequence is then restarted at most once, r' is at most r + 5 and J is at most r + 69, and T(J) = T(J-1) + A + Δ holds with A the addend that the counter uses in cycle J - 1.
+
 The step may carry the time across a seconds rollover in either direction, and any later rollover follows from the new value. ``step_o`` is valid seven cycles before J (StepNotice), so the scheduler can apply the step to its own countdown before it decides the first launch that leaves in the new time. Between two steps, time never decreases.
 
-Software sees the request through STATUS.STEP_BUSY, which reads 1 while the control holds a software request or ``step_busy_o`` is 1, as they stand in the setup cycle of the read. A CMD.STEP write is refused with PSLVERR when STATUS.STEP_BUSY is 1 in its setup cycle, or when SERVO_CTRL.LOOP_EN is 1 and STEP_NS or STEP_FRAC is not 0, and a CMD.STEP that is not refused always takes effect. Its request reaches the time base in cycle a + 1, where a is the access cycle of the write. On a free time base r = a + 1 and J = a + 65. A resynchronization or a servo step that starts in the setup or access cycle of the write delays it until ``step_busy_o`` falls, so J lies from a + 65 to a + 128. The time base samples STEP_SEC, STEP_NS and STEP_FRAC in cycle r, so do not write them while STATUS.STEP_BUSY is 1.
+Software sees the request through STATUS.STEP_BUSY, which reads 1 while the control holds a software request or ``step_busy_o`` is 1, as they stand in the setup cycle of the read. A CMD.STEP write is refused with PSLVERR when STATUS.STEP_BUSY is 1 in its setup cycle, or when SERVO_CTRL.LOOP_EN is 1 and STEP_NS or STEP_FRAC is not 0, and a CMD.STEP that is not refused always takes effect. Its request reaches the time base in cycle a + 1, where a is the access cycle of the write. On a free time base r = a + 1 and J = a + 65, or J = a + 67 when an ADDEND write in the transfer just before (access cycle a - 2) restarts the step. A resynchronization or a servo step that starts in the setup or access cycle of the write delays it until ``step_busy_o`` falls, so J lies from a + 65 to a + 130. The time base samples STEP_SEC, STEP_NS and STEP_FRAC in cycle r, so do not write them while STATUS.STEP_BUSY is 1.
 
-A change of REF_INTERVAL, SER_LATENCY or ADDEND starts a resynchronization of the reference phase and the output PPS, and so does leaving reset. It runs exactly like a step with Δ = 0 and no ``step_o``, so ``step_busy_o`` is 1 for 63 cycles and the new values apply from cycle J. It starts in the first cycle in which ``step_busy_o`` is 0 and the addend has been the same on ``tb_regs_i`` for the last three cycles. A step request in that cycle takes precedence and resynchronizes as well. Until the first resynchronization after reset has ended, ``ref_phase_*`` are 0 and no PPS is sent.
+A change of REF_INTERVAL, SER_LATENCY or ADDEND starts a resynchronization of the reference phase and the output PPS, and so does leaving reset. It runs exactly like a step with Δ = 0 and no ``step_o``, restart included, so ``step_busy_o`` is 1 for 63 cycles, or until J - 1 after a restart, and the new values apply from cycle J. It starts in the first cycle in which ``step_busy_o`` is 0 and the addend on ``tb_regs_i`` is the same as in each of the three cycles before it. After a write to ADDEND taken in access cycle a, with no other sequence in the way, that cycle is a + 4. A step request in that cycle takes precedence and resynchronizes as well. Until the first resynchronization after reset has ended, ``ref_phase_*`` are 0 and no PPS is sent.
 
 Reference phase
 ~~~~~~~~~~~~~~~
