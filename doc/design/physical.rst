@@ -60,7 +60,7 @@ When a unit is laid out alone, the flow adds hold buffers on its inputs, because
 Reduced layouts
 ---------------
 
-Two units are past 40,000 cells after synthesis: the downconverter (190,303 cells in the whole-design run) and the phase demodulator (41,920). A finished layout adds about 10 % to the synthesized count for buffers and tap cells. Both are therefore laid out in parts of under about 35,000 synthesized cells, with the same configuration and constraint file as every other unit. Each part has a name of its own, which you give to ``JD_DESIGN``. For a reduced layout, ``syn/config.mk`` maps the name to its module and to the module parameters that synthesis applies (``VERILOG_TOP_PARAMS``). The parameter defaults give the full-size RTL, so the design itself is unchanged.
+Two units are past 40,000 cells after synthesis: the downconverter (191,120 cells in the last whole-design run) and the phase demodulator (41,975). A finished layout adds 25 to 35 % to the synthesized count for buffers and tap cells. Both are therefore laid out in parts of under about 35,000 synthesized cells, with the same configuration and constraint file as every other unit. Each part has a name of its own, which you give to ``JD_DESIGN``. For a reduced layout, ``syn/config.mk`` maps the name to its module and to the module parameters that synthesis applies (``VERILOG_TOP_PARAMS``). The parameter defaults give the full-size RTL, so the design itself is unchanged.
 
 =========================  ==============  ==========  ===================================================
 Layout (``JD_DESIGN``)     Module          Parameters  Part of the unit
@@ -254,13 +254,22 @@ jd_time_base         yes     0    +95.2     +58.6    +891.6    +28.8    22,303  
 jd_pulse_scheduler   yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met
 jd_gauge_filter (1)  yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed
 jd_gauge_filter (2)  yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met
+jd_dc_hb1            yes     0    +271.7    +55.0    +894.2    +22.9    15,029  0       met
+jd_dc_hb2            yes     0    +33.2     +53.3    +751.6    +21.7    23,541  0       met
+jd_pps_servo         yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met
+jd_control           yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met
+jd_state_streamer    no                                                         4       stopped
 ===================  ======  ===  ========  =======  ========  =======  ======  ======  ========
 
 The trace packer, the capture unit, the time base and the scheduler met every check at the first attempt. The packer and the capture unit were laid out before the hold margin was set.
 
 The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow now repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
 
-The time base and scheduler layouts are of the final RTL and took 41 min and 30 min on six threads.
+The scheduler layout is of the final RTL and took 30 min on six threads. The time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, so it must be run again.
+
+The two half-band filters, the PPS servo and the control unit met every check at the first attempt, on six threads beside other jobs at a load average of 8 to 27. The half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The servo and control layouts are of the final RTL of those units, and the half-bands' RTL has not changed since their layouts.
+
+The state streamer's first attempt stopped in clock tree synthesis. After the clock tree, the flow's hold repair found 4,779 endpoints failing hold, by up to 433.8 ps and 358.8 ns in all. It inserted 8,380 hold buffers, the most that the resizer allows, and stopped with 268.7 ps still missing on ``u_read/req_q[0]``, a register fed from an input port. The streamer's clock tree has 7,133 register sinks in six levels and its four macros on a separate branch, so its insertion delay, at the slow corner in particular, is far above the 93.75 ps minimum input delay of the port budgets. In the whole design these inputs come from registers of other units on the same clock tree, so the failures are an artefact of laying the unit out alone. This reading was not checked against a timing report, because the flow writes no database when the repair fails. A second attempt needs port budgets that include the partner's clock latency, or a unit split, and has not been run.
 
 The trace packer layout took 2 h 18 min in all, of which 23 min was global routing and 87 min detailed routing, at a peak of 6.3 GB. The router started with 2,461 violations and cleared them in four passes. The flow inserted 1,518 hold buffers after the clock tree and then found no hold violation with global-route parasitics. The corner report of the clock tree stage, which estimates parasitics from placement, still showed hold failing by up to 10.6 ps at WC on five flip-flops fed from the ``gf_i`` input port. These paths pass in the routed layout. A unit laid out alone has a clock insertion delay (261 ps at WC here) far above its 93.75 ps minimum input delay, so its input paths need such buffers, and the full design would need fewer. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
 
