@@ -211,34 +211,38 @@ The cell counts are from ``synth_stat.txt``. The per-unit slacks were read from 
 
 As described for the units above, the macro's hold time is longer than the clock-to-output delay of a fast-corner flip-flop under an ideal clock. These paths are left to the hold repair after clock tree synthesis. In the routed trace packer, whose FIFO macro is also driven straight from registers, no endpoint fails hold at either corner.
 
-A second run of ``make synth`` on the final RTL, after the area changes, took 42 min 38 s on two threads, beside the layouts of the ADC capture and the gauge filter. It has 385,816 cells, including the same 7 macros.
+A second run, after the area changes, had 385,816 cells, a WC setup slack of +153.9 ps and the same hold slacks as the run below. The latest run of ``make synth`` is of the released RTL, with the NCO announcement of refused launches, the launch-counting sequence number, the new reference-loss rule and the time base restart. It took 20 min 25 s on two threads beside ``make test`` and a paused layout, and it has 386,844 cells, including the same 7 macros.
 
 =========  ===========  ===================
 Check      Worst slack  Failing endpoints
 =========  ===========  ===================
-WC setup   +153.9 ps    0
+WC setup   +215.2 ps    0
 WC hold    +47.9 ps     0
-BC setup   +1,060.6 ps  0
+BC setup   +1,046.5 ps  0
 BC hold    -1.9 ps      304
 =========  ===========  ===================
 
-==================  =======  ==================================================  ======================
-Unit                Cells    WC setup, worst (ps)                                BC hold, worst (ps)
-==================  =======  ==================================================  ======================
-jd_downconverter    190,303  over +400                                           +2.4
-jd_phase_demod      41,920   over +400                                           +30.8
-jd_state_streamer   37,641   over +400                                           -1.9
-jd_control          22,358   over +400                                           +30.8
-jd_pps_servo        21,862   +304.7 (loop multiplier)                            +30.8
-jd_pulse_scheduler  19,098   +153.9 (launch descriptor nanoseconds)              +30.8
-jd_time_base        18,425   +347.6 (step count to placement)                    +30.8
-jd_gauge_filter     12,480   over +400                                           -1.7
-jd_adc_capture      10,659   over +400                                           +30.8
-jd_trace_packer     10,590   over +400                                           +10.3
-top level           480
-==================  =======  ==================================================  ======================
+The worst WC setup path runs from the scheduler's countdown to its grid index register. The 304 failing endpoints were listed from the synthesized database with the same corners and constraints, and every one is a ``wd_in`` data pin of a fakeram macro: 256 of the streamer's write buffer (``fakeram7_256x256``) and 48 of the gauge filter's delay line (``fakeram_256x64``). The cell counts per unit are from ``synth_stat.txt``. A run between these two, with the same downconverter RTL, gave it 1,385 fewer cells, so the mapping is not exactly repeatable from run to run.
 
-Only the state streamer and the gauge filter have failing endpoints, all at BC hold, and their worst paths are the same macro data pins as in the first run.
+==================  =======
+Unit                Cells
+==================  =======
+jd_downconverter    192,505
+jd_phase_demod      41,975
+jd_state_streamer   37,750
+jd_control          21,858
+jd_pps_servo        21,695
+jd_pulse_scheduler  19,068
+jd_time_base        18,019
+jd_gauge_filter     12,338
+jd_adc_capture      10,677
+jd_trace_packer     10,444
+top level           515
+==================  =======
+
+The downconverter's cells split into the matched filter (135,418), the mixer with its sine tables (22,387), the second half-band (20,616) and the first half-band (14,084).
+
+
 
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
