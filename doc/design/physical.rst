@@ -249,21 +249,22 @@ Layout of the units
 
 Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four or six threads, and the figures come from ``make pnr-summary``. Slacks are in picoseconds, with propagated clocks and extracted parasitics.
 
-===================  ======  ===  ========  =======  ========  =======  ======  ======  ========
-Unit                 Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result
-===================  ======  ===  ========  =======  ========  =======  ======  ======  ========
-jd_trace_packer      yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met
-jd_adc_capture       yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met
-jd_time_base         yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met
-jd_pulse_scheduler   yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met
-jd_gauge_filter (1)  yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed
-jd_gauge_filter (2)  yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met
-jd_dc_hb1            yes     0    +271.7    +55.0    +894.2    +22.9    15,029  0       met
-jd_dc_hb2            yes     0    +33.2     +53.3    +751.6    +21.7    23,541  0       met
-jd_pps_servo         yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met
-jd_control           yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met
-jd_state_streamer    no                                                         4       stopped
-===================  ======  ===  ========  =======  ========  =======  ======  ======  ========
+=====================  ======  ===  ========  =======  ========  =======  ======  ======  ========
+Unit                   Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result
+=====================  ======  ===  ========  =======  ========  =======  ======  ======  ========
+jd_trace_packer        yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met
+jd_adc_capture         yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met
+jd_time_base           yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met
+jd_pulse_scheduler     yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met
+jd_gauge_filter (1)    yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed
+jd_gauge_filter (2)    yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met
+jd_dc_hb1              yes     0    +271.7    +55.0    +894.2    +22.9    15,029  0       met
+jd_dc_hb2              yes     0    +33.2     +53.3    +751.6    +21.7    23,541  0       met
+jd_pps_servo           yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met
+jd_control             yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met
+jd_phase_demod_1stage  yes     0    +339.8    +50.2    +1,091.9  +19.8    34,937  0       met
+jd_state_streamer      no                                                         4       stopped
+=====================  ======  ===  ========  =======  ========  =======  ======  ======  ========
 
 The trace packer, the capture unit, the time base and the scheduler met every check at the first attempt. The packer and the capture unit were laid out before the hold margin was set.
 
@@ -271,7 +272,7 @@ The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-
 
 The scheduler layout is of the final RTL and took 30 min on six threads. The time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, so it must be run again.
 
-The two half-band filters, the PPS servo and the control unit met every check at the first attempt, on six threads beside other jobs at a load average of 8 to 27. The half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The servo and control layouts are of the final RTL of those units, and the half-bands' RTL has not changed since their layouts.
+The two half-band filters, the PPS servo and the control unit met every check at the first attempt, on six threads beside other jobs at a load average of 8 to 27. The half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage (``jd_phase_demod_1stage``) met every check at its first attempt in 28 min of run time. The servo and control layouts are of the final RTL of those units, and the RTL of the half-bands and the phase demodulator has not changed since their layouts.
 
 The state streamer's first attempt stopped in clock tree synthesis. After the clock tree, the flow's hold repair found 4,779 endpoints failing hold, by up to 433.8 ps and 358.8 ns in all. It inserted 8,380 hold buffers, the most that the resizer allows, and stopped with 268.7 ps still missing on ``u_read/req_q[0]``, a register fed from an input port. The streamer's clock tree has 7,133 register sinks in six levels and its four macros on a separate branch, so its insertion delay, at the slow corner in particular, is far above the 93.75 ps minimum input delay of the port budgets. In the whole design these inputs come from registers of other units on the same clock tree, so the failures are an artefact of laying the unit out alone. This reading was not checked against a timing report, because the flow writes no database when the repair fails. A second attempt needs port budgets that include the partner's clock latency, or a unit split, and has not been run.
 
@@ -301,6 +302,9 @@ Target               Netlist                              Result
 ``make gate-reset``  Second whole-design synthesis        Passed, 0 errors in 20 + 400 cycles
 ``make gate-smoke``  Second whole-design synthesis        Passed, 72 cell types equal to the PDK models, ``top_smoke`` passed
 ``make gate-e2e``    Second whole-design synthesis        Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
+``make gate-reset``  Released RTL                         Passed, 0 errors in 20 + 400 cycles
+``make gate-smoke``  Released RTL                         Passed, 67 cell types equal to the PDK models, ``top_smoke`` passed
+``make gate-e2e``    Released RTL                         Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
 ===================  ===================================  ==============================================================
 
 ``make gate-smoke JOBS=2`` took 16 min 12 s at a peak of 6.4 GB, on a machine that was also running a layout and other builds at a load average of 12 to 16. Yosys took 2 min 33 s (4.0 GB), the cell comparison 16 s, Verilator 7 min 1 s (6.2 GB) and the C++ compile 6 min 21 s. ``top_smoke`` itself is short. It resets the block and runs 37 cycles of register accesses. It checks the ID, version and status registers after reset, an interrupt enable written and read back, and PSLVERR on a write to a read-only register, with the memory checker, scoreboard and stream parser at zero errors, but it sends no pulse through the sample path.
