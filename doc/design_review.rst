@@ -56,7 +56,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The formal property "written exactly once" failed within a few bursts because full buffers drop write bursts.
      - medium
      - Two property sets: one with no memory assumption (order, no duplicate, every missing record in a counted burst), and exactly-once under stated latency and stall bounds with the depth stated.
-     - Streamer assertions in every streamer run, and ``make formal``, a bounded check of the streamer (depth in the streamer model section). The unbounded exactly-once proofs are not written yet (known issue).
+     - Streamer assertions in every streamer run, and ``make formal``: ``order`` proves the first set at every depth by k-induction with a free memory side, and ``once`` proves exactly-once under the bounds to depth 312 (the unbounded proof of exactly-once is a listed miss).
    * - DR-10
      - A trace selection reaching past the window left samples due at the end of the pulse, so the packer misframed or hung.
      - medium
