@@ -274,7 +274,7 @@ The scheduler layout is of the final RTL and took 30 min on six threads. The tim
 
 The two half-band filters, the PPS servo and the control unit met every check at the first attempt, on six threads beside other jobs at a load average of 8 to 27. The half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage (``jd_phase_demod_1stage``) met every check at its first attempt in 28 min of run time. The servo and control layouts are of the final RTL of those units, and the RTL of the half-bands and the phase demodulator has not changed since their layouts.
 
-The state streamer's first attempt stopped in clock tree synthesis. After the clock tree, the flow's hold repair found 4,779 endpoints failing hold, by up to 433.8 ps and 358.8 ns in all. It inserted 8,380 hold buffers, the most that the resizer allows, and stopped with 268.7 ps still missing on ``u_read/req_q[0]``, a register fed from an input port. The streamer's clock tree has 7,133 register sinks in six levels and its four macros on a separate branch, so its insertion delay, at the slow corner in particular, is far above the 93.75 ps minimum input delay of the port budgets. In the whole design these inputs come from registers of other units on the same clock tree, so the failures are an artefact of laying the unit out alone. This reading was not checked against a timing report, because the flow writes no database when the repair fails. A second attempt needs port budgets that include the partner's clock latency, or a unit split, and has not been run.
+The state streamer's first attempt stopped in clock tree synthesis. After the clock tree, the flow's hold repair found 4,779 endpoints failing hold, by up to 433.8 ps and 358.8 ns in all. It inserted 8,380 hold buffers, the most that the resizer allows, and stopped with 268.7 ps still missing on ``u_read/req_q[0]``, a register fed from an input port. The streamer's clock tree has 7,133 register sinks in six levels and its four macros on a separate branch, so its insertion delay, at the slow corner in particular, is far above the 93.75 ps minimum input delay of the port budgets. In the whole design these inputs come from registers of other units on the same clock tree, so most of the failures are an artefact of laying the unit out alone. Because the flow writes no database when the repair fails, the clock tree step was run again on a copy with the repair skipped (``SKIP_CTS_REPAIR_TIMING=1``) and timed with placement parasitics. The clock reaches the registers after 527 ps at WC and 380 ps at BC, of which 163 ps and 129 ps are the root buffer and 147 ps and 117 ps one leaf buffer. Before any repair, 2,600 endpoints fail hold at WC, every one fed from an input port, and 4,097 at BC, 3,251 of them from input ports and 846 from registers. A second attempt needs port budgets that include the partner's clock latency, for example through a virtual clock with a source latency, which would change the constraints of every unit, and has not been run.
 
 The trace packer layout took 2 h 18 min in all, of which 23 min was global routing and 87 min detailed routing, at a peak of 6.3 GB. The router started with 2,461 violations and cleared them in four passes. The flow inserted 1,518 hold buffers after the clock tree and then found no hold violation with global-route parasitics. The corner report of the clock tree stage, which estimates parasitics from placement, still showed hold failing by up to 10.6 ps at WC on five flip-flops fed from the ``gf_i`` input port. These paths pass in the routed layout. A unit laid out alone has a clock insertion delay (261 ps at WC here) far above its 93.75 ps minimum input delay, so its input paths need such buffers, and the full design would need fewer. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
 
