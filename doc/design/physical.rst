@@ -254,7 +254,8 @@ Unit                   Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells 
 =====================  ======  ===  ========  =======  ========  =======  ======  ======  ========
 jd_trace_packer        yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met
 jd_adc_capture         yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met
-jd_time_base           yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met
+jd_time_base (1)       yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met
+jd_time_base (2)       yes     0    +76.2     +51.7    +834.4    +25.7    22,132  0       met
 jd_pulse_scheduler     yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met
 jd_gauge_filter (1)    yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed
 jd_gauge_filter (2)    yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met
@@ -270,7 +271,7 @@ The trace packer, the capture unit, the time base and the scheduler met every ch
 
 The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow now repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
 
-The scheduler layout is of the final RTL and took 30 min on six threads. The time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, so it must be run again.
+The scheduler layout is of the final RTL and took 30 min on six threads. The time base's first layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added. Its second layout (2), of the released RTL, met every check in 25 min.
 
 The two half-band filters, the PPS servo and the control unit met every check at the first attempt, on six threads beside other jobs at a load average of 8 to 27. The half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage (``jd_phase_demod_1stage``) met every check at its first attempt in 28 min of run time. The servo and control layouts are of the final RTL of those units, and the RTL of the half-bands and the phase demodulator has not changed since their layouts.
 
