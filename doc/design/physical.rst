@@ -264,6 +264,7 @@ jd_dc_hb2              yes     0    +33.2     +53.3    +751.6    +21.7    23,541
 jd_pps_servo           yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met
 jd_control             yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met
 jd_phase_demod_1stage  yes     0    +339.8    +50.2    +1,091.9  +19.8    34,937  0       met
+jd_dc_mixer            yes     0    +400.3    +60.7    +921.7    +26.4    22,794  0       met
 jd_state_streamer      no                                                         4       stopped
 =====================  ======  ===  ========  =======  ========  =======  ======  ======  ========
 
@@ -273,7 +274,7 @@ The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-
 
 The scheduler layout is of the final RTL and took 30 min on six threads. The time base's first layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added. Its second layout (2), of the released RTL, met every check in 25 min.
 
-The two half-band filters, the PPS servo and the control unit met every check at the first attempt, on six threads beside other jobs at a load average of 8 to 27. The half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage (``jd_phase_demod_1stage``) met every check at its first attempt in 28 min of run time. The servo and control layouts are of the final RTL of those units, and the RTL of the half-bands and the phase demodulator has not changed since their layouts.
+The two half-band filters, the PPS servo and the control unit met every check at the first attempt, on six threads beside other jobs at a load average of 8 to 27. The half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage (``jd_phase_demod_1stage``) met every check at its first attempt in 28 min of run time, and the mixer in 25 min. The servo and control layouts are of the final RTL of those units, and the RTL of the half-bands, the mixer and the phase demodulator has not changed since their layouts.
 
 The state streamer's first attempt stopped in clock tree synthesis. After the clock tree, the flow's hold repair found 4,779 endpoints failing hold, by up to 433.8 ps and 358.8 ns in all. It inserted 8,380 hold buffers, the most that the resizer allows, and stopped with 268.7 ps still missing on ``u_read/req_q[0]``, a register fed from an input port. The streamer's clock tree has 7,133 register sinks in six levels and its four macros on a separate branch, so its insertion delay, at the slow corner in particular, is far above the 93.75 ps minimum input delay of the port budgets. In the whole design these inputs come from registers of other units on the same clock tree, so most of the failures are an artefact of laying the unit out alone. Because the flow writes no database when the repair fails, the clock tree step was run again on a copy with the repair skipped (``SKIP_CTS_REPAIR_TIMING=1``) and timed with placement parasitics. The clock reaches the registers after 527 ps at WC and 380 ps at BC, of which 163 ps and 129 ps are the root buffer and 147 ps and 117 ps one leaf buffer. Before any repair, 2,600 endpoints fail hold at WC, every one fed from an input port, and 4,097 at BC, 3,251 of them from input ports and 846 from registers. A second attempt needs port budgets that include the partner's clock latency, for example through a virtual clock with a source latency, which would change the constraints of every unit, and has not been run.
 
