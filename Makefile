@@ -20,8 +20,9 @@ GOALS := $(or $(MAKECMDGOALS),all)
 WITH_TEST := $(filter test all,$(GOALS))
 
 # Build the benches for make test and make run-NAME with line, branch and covergroup coverage.
-# Every other goal builds without it unless COVERAGE=1 is given. The mutant copies take the setting of the command
-# that runs them, so that their unchanged files come from the compiler cache.
+# Every other goal builds without it unless COVERAGE=1 is given. The mutant copies take the
+# setting of the command that runs them, so that their unchanged files come from the compiler
+# cache.
 COVERAGE ?= $(if $(WITH_TEST)$(filter run-%,$(GOALS)),1,0)
 # Split the generated functions, because the one that registers the coverage points of the
 # whole design otherwise takes gcc over 20 minutes at -O1.
