@@ -6,7 +6,22 @@ create_clock -name core_clock -period $clk_period $clk_port
 # Port budgets
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
 set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock $data_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock $data_inputs
+
+# Count the minimum input delay from a register clock pin of the unit, because the registers that
+# drive the inputs hang on the same clock tree. Before clock tree synthesis the pin has no latency.
+# The maximum delay stays counted from the clock port.
+set reference_pin ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference_pin $pin
+    break
+  }
+}
+if {$reference_pin eq ""} {
+  error "constraint.sdc: no flip-flop clock pin for the input hold budget"
+}
+set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock -reference_pin $reference_pin \
+  $data_inputs
 set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock [all_outputs]
 

@@ -53,9 +53,11 @@ Constraints
 
 ``core_clock`` is defined on ``clk_i`` with a period of 1,875 ps. Every input except ``rst_ni`` and every output has a maximum delay of 562.5 ps (30 % of the period) and a minimum delay of 93.75 ps (5 %). These budgets hold because every unit registers its outputs, so a path between two units starts at a register.
 
+The maximum delays count from the clock port. The minimum input delay counts from the clock pin of one flip-flop of the unit (``-reference_pin``, the first flip-flop that the timer lists), because in the full design the registers that drive a unit's inputs hang on the same clock tree. Before clock tree synthesis that pin has no latency, so synthesis sees the plain 93.75 ps. After it, the launch at an input comes as late as the clock at that flip-flop, and the 93.75 ps stand for the partner's clock-to-output delay and the skew between the two leaves. Only hold at the inputs depends on this choice.
+
 ``rst_ni`` is a false path from the port. At the top level it is released through the reset synchronizer, and the release is timed from the synchronizer's flip-flops as recovery and removal. Before placement the reset net is not buffered, so the synthesis report leaves recovery and removal out and times data pins only. The layout report includes them.
 
-When a unit is laid out alone, the flow adds hold buffers on its inputs, because the 93.75 ps minimum input delay is less than the clock insertion delay (about 225 ps at BC in the phase demodulator). In the full design the driving register sits on the same clock tree, so most of these buffers would not be needed there.
+The layouts listed below as made before this rule were timed with the minimum input delay counted from the clock port. That is stricter for hold at the inputs and leaves every other check as it is, so their results also hold under the current constraints. Their flow added hold buffers on the inputs to cover the clock insertion delay (about 225 ps at BC in the phase demodulator), most of which the full design would not need.
 
 Reduced layouts
 ---------------
