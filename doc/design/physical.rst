@@ -15,7 +15,7 @@ Command                                     Result
 ``make synth JD_DESIGN=jd_phase_demod``     The same for one unit, named by its module
 ``make pnr``                                Every unit in turn, from synthesis to the finished layout
 ``make pnr JD_DESIGN=jd_dc_hb1``            The layout of one unit or of one reduced layout
-``make pnr-summary``                        One line per laid-out unit: routed, DRC count, slacks, cells
+``make pnr-summary``                        One line per unit or reduced layout: routed, DRC count, slacks, cells
 ``make gate-reset``                         The synthesized ``jd_top`` in Icarus, from an unknown state
 ``make gate-smoke``                         The synthesized ``jd_top`` in ``tb_top``, test ``top_smoke``
 ``make gate-e2e``                           Test ``top_e2e`` on the bench that ``make gate-smoke`` built
@@ -23,7 +23,7 @@ Command                                     Result
 
 ``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing.
 
-``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself.
+``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
 
 Layout takes far longer than synthesis. The phase demodulator (40,715 cells) needed 1.0 GB in placement and more than 12 GB in detailed routing, so you should run only one layout at a time on a shared machine.
 
@@ -57,12 +57,12 @@ The maximum delays count from the clock port. The minimum input delay counts fro
 
 ``rst_ni`` is a false path from the port. At the top level it is released through the reset synchronizer, and the release is timed from the synchronizer's flip-flops as recovery and removal. Before placement the reset net is not buffered, so the synthesis report leaves recovery and removal out and times data pins only. The layout report includes them.
 
-The layouts listed below as made before this rule were timed with the minimum input delay counted from the clock port. That is stricter for hold at the inputs and leaves every other check as it is, so their results also hold under the current constraints. Their flow added hold buffers on the inputs to cover the clock insertion delay (about 225 ps at BC in the phase demodulator), most of which the full design would not need.
+Every finished layout in the layout table below was made before this rule, with the minimum input delay counted from the clock port. That is stricter for hold at the inputs and leaves every other check as it is, so their results also hold under the current constraints. Their flow added hold buffers on the inputs to cover the clock insertion delay (about 225 ps at BC in the phase demodulator), most of which the full design would not need. The pending layouts of the table use the current rule.
 
 Reduced layouts
 ---------------
 
-Two units are past 40,000 cells after synthesis: the downconverter (191,120 cells in the last whole-design run) and the phase demodulator (41,975). A finished layout adds 25 to 35 % to the synthesized count for buffers and tap cells. Both are therefore laid out in parts of under about 35,000 synthesized cells, with the same configuration and constraint file as every other unit. Each part has a name of its own, which you give to ``JD_DESIGN``. For a reduced layout, ``syn/config.mk`` maps the name to its module and to the module parameters that synthesis applies (``VERILOG_TOP_PARAMS``). The parameter defaults give the full-size RTL, so the design itself is unchanged.
+Two units are past 40,000 cells after synthesis: the downconverter (192,505 cells in the whole-design run of the released RTL) and the phase demodulator (41,975). A finished layout adds 25 to 35 % to the synthesized count for buffers and tap cells. Both are therefore laid out in parts of under about 35,000 synthesized cells, with the same configuration and constraint file as every other unit. Each part has a name of its own, which you give to ``JD_DESIGN``. For a reduced layout, ``syn/config.mk`` maps the name to its module and to the module parameters that synthesis applies (``VERILOG_TOP_PARAMS``). The parameter defaults give the full-size RTL, so the design itself is unchanged.
 
 =========================  ==============  ==========  ===================================================
 Layout (``JD_DESIGN``)     Module          Parameters  Part of the unit
@@ -79,9 +79,9 @@ Layout (``JD_DESIGN``)     Module          Parameters  Part of the unit
 Downconverter
 ~~~~~~~~~~~~~
 
-The downconverter is laid out as its four sub-modules. They form a straight pipeline and each of them registers its outputs, so the port budgets of the constraints hold at every boundary between them, as they do between units. Without the matched filter, the other three sub-modules still have about 55,600 cells in the whole-design synthesis, so no reduced configuration of the downconverter in one piece would stay under 40,000 cells. The mixer and the two half-band filters are laid out at full size.
+The downconverter is laid out as its four sub-modules. They form a straight pipeline and each of them registers its outputs, so the port budgets of the constraints hold at every boundary between them, as they do between units. Without the matched filter, the other three sub-modules still had about 55,600 cells in an earlier whole-design synthesis, so no reduced configuration of the downconverter in one piece would stay under 40,000 cells. The mixer and the two half-band filters are laid out at full size.
 
-In the whole-design synthesis the matched filter has 134,743 cells, of which 106,368 are its 64 multipliers (two parts, I and Q, of 32 taps). It is laid out with ``Taps = 8``. Every tap that remains has the full-size multiplier, operand select, delay-line and coefficient registers. The rounding, the output stage and the coefficient memory are unchanged, and the memory is the same ``fakeram_256x64`` macro with the set and phase in the same address bits. The adder tree keeps its 34-bit products, its four-input first stage and its 38-bit sum. The path from a multiplier's product register through the first stage of the tree, which is the worst setup path of the matched filter, is therefore present with the same logic.
+In an earlier whole-design synthesis the matched filter had 134,743 cells, of which 106,368 were its 64 multipliers (two parts, I and Q, of 32 taps). It is laid out with ``Taps = 8``. Every tap that remains has the full-size multiplier, operand select, delay-line and coefficient registers. The rounding, the output stage and the coefficient memory are unchanged, and the memory is the same ``fakeram_256x64`` macro with the set and phase in the same address bits. The adder tree keeps its 34-bit products, its four-input first stage and its 38-bit sum. The path from a multiplier's product register through the first stage of the tree, which is the worst setup path of the matched filter, is therefore present with the same logic.
 
 The reduced filter differs from the full one as follows:
 
@@ -92,7 +92,7 @@ The reduced filter differs from the full one as follows:
 Phase demodulator
 ~~~~~~~~~~~~~~~~~
 
-The phase demodulator has one sub-module, its CORDIC (8,787 of the 41,920 cells), and the rest is one pipeline. Splitting that pipeline into modules would put port budgets on paths that run from register to register inside the unit, for example from the CORDIC output to the gain multiplier, which is the unit's worst setup path. It is therefore laid out whole, with ``Stages = 1``.
+The phase demodulator has one sub-module, its CORDIC (8,787 of the 41,920 cells in the first whole-design run), and the rest is one pipeline. Splitting that pipeline into modules would put port budgets on paths that run from register to register inside the unit, for example from the CORDIC output to the gain multiplier, which is the unit's worst setup path. It is therefore laid out whole, with ``Stages = 1``.
 
 The eight CORDIC stages are copies of one stage that differ only in their shift amounts and angle constants, so the stage that remains has the same logic as each of them, apart from its constants. The side store parks the fields of each bin from the record meet to the fade decision, which takes 13 cycles plus two for each CORDIC stage, at up to one bin every other cycle. Its depth follows from the parameter: 16 entries at full size and 8 with one stage. The reduced layout keeps the store's word width, write decode and read multiplexer with half the entries. The multipliers, the normalization, the gain scaling, the threshold compare and the output stage are unchanged.
 
@@ -101,10 +101,151 @@ With one stage the angle comes from two micro-rotations while the gain correctio
 Results
 -------
 
-Synthesis of each unit
-~~~~~~~~~~~~~~~~~~~~~~
+Synthesis of the whole design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every row was measured with ``make synth JD_DESIGN=<unit>`` on an earlier version of the RTL, before the failed-write map moved into a macro, the PPS servo loop was added and the time base, scheduler, packer and control were changed, so the rows of those units are out of date. The whole-design run below is more recent. The timing is taken on the synthesized netlist with an ideal clock and without wire parasitics, so it is an early figure and not a sign-off result. Slacks are in picoseconds, a negative slack fails, and the number of failing endpoints is given in parentheses. The last column is the worst WC setup slack between two registers, which leaves out the port budgets.
+``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken on the synthesized netlist with an ideal clock and without wire parasitics, so it is an early figure and not a sign-off result. Slacks are in picoseconds, and a negative slack fails.
+
+The run of ``make synth`` on the released RTL took 20 min 25 s on two threads beside ``make test`` and a paused layout. It has 386,844 cells, including 7 macros.
+
+=========  ===========  ===================
+Check      Worst slack  Failing endpoints
+=========  ===========  ===================
+WC setup   +215.2 ps    0
+WC hold    +47.9 ps     0
+BC setup   +1,046.5 ps  0
+BC hold    -1.9 ps      304
+=========  ===========  ===================
+
+The worst WC setup path runs from the scheduler's countdown to its grid index register. The 304 failing endpoints were listed from the synthesized database with the same corners and constraints, and every one is a ``wd_in`` data pin of a fakeram macro: 256 of the streamer's write buffer (``fakeram7_256x256``) and 48 of the gauge filter's delay line (``fakeram_256x64``). They are left to the hold repair of the layout, which fixed those of the gauge filter in its second layout. The cell counts per unit are from ``synth_stat.txt``. The second of the earlier runs, with the same downconverter RTL, gave it 1,385 fewer cells, so the mapping is not exactly repeatable from run to run.
+
+==================  =======
+Unit                Cells
+==================  =======
+jd_downconverter    192,505
+jd_phase_demod      41,975
+jd_state_streamer   37,750
+jd_control          21,858
+jd_pps_servo        21,695
+jd_pulse_scheduler  19,068
+jd_time_base        18,019
+jd_gauge_filter     12,338
+jd_adc_capture      10,677
+jd_trace_packer     10,444
+top level           515
+==================  =======
+
+The downconverter's cells split into the matched filter (135,418), the mixer with its sine tables (22,387), the second half-band (20,616) and the first half-band (14,084).
+
+Layout of the units
+~~~~~~~~~~~~~~~~~~~
+
+Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four or six threads, and the figures come from ``make pnr-summary``. Slacks are in picoseconds, with propagated clocks and extracted parasitics. A number in parentheses tells two attempts at one unit apart, and the RTL column gives the version that each layout was made from.
+
+============  ==============================================================================================
+RTL           Meaning
+============  ==============================================================================================
+released      The unit's files, with the packages and wrappers it uses, are those of the released RTL
+same logic    The files differ from the released RTL only in text that does not reach the unit's netlist
+earlier       The unit's logic has changed since the layout
+not recorded  The version was not kept
+============  ==============================================================================================
+
+The flow does not record the version it was started from, so the RTL column was found by comparing each unit's files between that version and the released RTL. Rows marked pending are layouts of the released RTL that had not finished when this document was written.
+
+=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========
+Layout                     RTL           Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result
+=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========
+jd_adc_capture (1)         earlier       yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met
+jd_adc_capture (2)         released                                                                         pending
+jd_dc_mixer                released      yes     0    +400.3    +60.7    +921.7    +26.4    22,794  0       met
+jd_dc_hb1                  released      yes     0    +271.7    +55.0    +894.2    +22.9    15,029  0       met
+jd_dc_hb2                  released      yes     0    +33.2     +53.3    +751.6    +21.7    23,541  0       met
+jd_dc_mf_8taps             released                                                                         pending
+jd_phase_demod_1stage      released      yes     0    +339.8    +50.2    +1,091.9  +19.8    34,937  0       met
+jd_state_streamer (1)      same logic    no                                                         4       stopped
+jd_state_streamer (2)      released                                                                         pending
+jd_gauge_filter (1)        not recorded  yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed
+jd_gauge_filter (2)        released      yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met
+jd_trace_packer            same logic    yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met
+jd_time_base (1)           earlier       yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met
+jd_time_base (2)           released      yes     0    +76.2     +51.7    +834.4    +25.7    22,132  0       met
+jd_pps_servo               released      yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met
+jd_pulse_scheduler         released      yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met
+jd_control                 released      yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met
+=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========
+
+Apart from the three pending rows, every unit and reduced layout has a layout of the released RTL, or of the same logic, that met every check. The matched filter at 8 taps and the state streamer have no finished layout yet, and the capture unit has a layout of its earlier RTL only.
+
+The mixer, both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the released RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too.
+
+The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow now repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
+
+The trace packer layout is of the RTL before this release's area changes. The packer's own file is the same in the released RTL. The RAM wrapper has since gained a branch that keeps shapes without a macro in flip-flops, which the packer's ``fakeram7_256x256`` shape does not select, and the shared package has gained a servo type that the packer does not use. The packer and the first capture layout were made before the hold margin was set.
+
+The trace packer layout took 2 h 18 min in all, of which 23 min was global routing and 87 min detailed routing, at a peak of 6.3 GB. The router started with 2,461 violations and cleared them in four passes. The flow inserted 1,518 hold buffers after the clock tree and then found no hold violation with global-route parasitics. The corner report of the clock tree stage, which estimates parasitics from placement, still showed hold failing by up to 10.6 ps at WC on five flip-flops fed from the ``gf_i`` input port. These paths pass in the routed layout. A unit laid out alone has a clock insertion delay (261 ps at WC here) far above its 93.75 ps minimum input delay, so its input paths need such buffers, and the full design would need fewer. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
+
+The first capture layout is of the RTL before the capture unit announced the latest launch's ring index outside a window, refused launches included, so that a refused launch loads its NCO increment. That change is in the logic, so the unit is laid out again on the released RTL as ``jd_adc_capture`` (2). The first layout took 28 min in all, of which 17 min was detailed routing, at a peak of 4.3 GB. The flow inserted 237 hold buffers after the clock tree. The router cleared its 1,625 first-pass violations in six passes. The core is 3,376 µm² at 42 % utilization.
+
+The state streamer's first attempt stopped in clock tree synthesis. Its RTL differs from the released RTL only in assertions, which synthesis leaves out. After the clock tree, the flow's hold repair found 4,779 endpoints failing hold, by up to 433.8 ps and 358.8 ns in all. It inserted 8,380 hold buffers, the most that the resizer allows, and stopped with 268.7 ps still missing on ``u_read/req_q[0]``, a register fed from an input port. The streamer's clock tree has 7,133 register sinks in six levels and its four macros on a separate branch, so its insertion delay, at the slow corner in particular, is far above the 93.75 ps minimum input delay of the port budgets. In the whole design these inputs come from registers of other units on the same clock tree, so most of the failures are an artefact of laying the unit out alone. Because the flow writes no database when the repair fails, the clock tree step was run again on a copy with the repair skipped (``SKIP_CTS_REPAIR_TIMING=1``) and timed with placement parasitics. The clock reaches the registers after 527 ps at WC and 380 ps at BC, of which 163 ps and 129 ps are the root buffer and 147 ps and 117 ps one leaf buffer. Before any repair, 2,600 endpoints fail hold at WC, every one fed from an input port, and 4,097 at BC, 3,251 of them from input ports and 846 from registers. The second attempt counts the minimum input delay from a flip-flop clock pin of the unit, as the Constraints section describes, so the clock latency inside the unit is part of the input hold budget.
+
+Synthesis of the reduced layouts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each part of the downconverter and the phase demodulator in the layout list was synthesized alone on the released RTL with ``make synth JD_DESIGN=<layout>``, and timed as the whole design above. The full-size matched filter and phase demodulator were run the same way for comparison. The last column names the start and end of the worst WC setup path.
+
+============================  =======  ==========  ================  ========  =======  ========  =======  =============  ==========================================
+Layout                        Cells    Area (µm²)  Macros            WC setup  WC hold  BC setup  BC hold  WC reg to reg  Worst WC setup path
+============================  =======  ==========  ================  ========  =======  ========  =======  =============  ==========================================
+jd_dc_mixer                   22,241   2,824                         582.5     67.2     969.7     30.8     1,068.1        ``adc_i`` input to the sine table index
+jd_dc_hb1                     13,146   2,067                         371.2     67.2     912.2     30.8     371.2          Pre-add register to the signed-digit sum
+jd_dc_hb2                     21,403   3,509                         188.9     67.2     780.9     30.8     447.8          ``x_i`` input to the pre-add register
+jd_dc_mf_8taps                34,936   5,526       1 fakeram_256x64  949.8     58.5     1,166.5   2.4      949.8          Multiplier product to the first tree stage
+jd_dc_mf (full size)          135,254  19,524      1 fakeram_256x64  713.3     58.5     1,170.0   2.4      713.3          Multiplier product to the first tree stage
+jd_phase_demod_1stage         28,042   3,914                         579.2     67.2     1,232.8   30.8     579.2          CORDIC output to the gain multiplier
+jd_phase_demod (full size)    41,372   5,676                         626.7     67.2     1,228.1   30.8     626.7          CORDIC output to the gain multiplier
+============================  =======  ==========  ================  ========  =======  ========  =======  =============  ==========================================
+
+Every part meets both corners before placement, and each reduced layout has the same worst path as its full-size unit. In the matched filter that path has 236 ps more slack at 8 taps than at 32. The logic of the four-input add is the same in both. The difference most likely comes from synthesis, which maps the add to a shorter chain of cells (18 against 22) in the smaller module, so the reduced layout is optimistic on this path. The worst path of the second half-band filter starts at its ``x_i`` input, where the 562.5 ps input budget leaves the pre-add +188.9 ps. Inside the downconverter the same pre-add is fed from a register of the first half-band filter. The written constraints of each run (``1_synth.sdc``) give every input except ``clk_i`` and ``rst_ni`` and every output both a minimum and a maximum delay. This was read from the files once, and no make target checks it.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The checks take the netlist that ``make synth`` writes (``1_2_yosys.v``, the last netlist of synthesis, which the flow reads back into its database). The fakeram macros use the project's own simulation models. The netlist is simulated as it is, without timing.
+
+``make gate-reset`` builds ``dv/gate/tb_gate_reset.sv`` around the netlist and the PDK's RVT cell models in Icarus, where every flip-flop and macro word starts unknown. It holds ``rst_ni`` low for 20 cycles and expects every VALID, ``pready_o``, ``launch_ser_o`` and ``pps_out_ser_o`` to be 0 from the first clock edge on. It then releases reset and checks after each of the next 400 cycles that no control output is unknown. The control outputs are ``pready_o``, ``pslverr_o``, every AXI4 VALID and READY that the block drives, ``m_axis_tvalid_o``, ``irq_o``, the three DAC pins, ``launch_ser_o`` and ``pps_out_ser_o``. Last, ``pready_o`` must be high. The check was also run on a copy of the netlist in which the reset synchronizer's two flip-flops had their reset input tied off, as a deliberate test fault, and it failed there with every control output unknown from the first cycle.
+
+``make gate-smoke`` builds ``tb_top`` around the netlist in Verilator and runs ``top_smoke`` with the arguments of ``make test``. It starts from random initial state, as the RTL runs do. The bench names no signal inside ``jd_top``, so only the RTL file list, the time base's bound assertions and the coverage monitors are left out (``dv/builds/gate_top.f``). ``make gate-e2e`` runs ``top_e2e``, also with the arguments of ``make test``, on the bench that ``make gate-smoke`` built, and refuses to run when that bench was built from another netlist. Both tests check as they do on the RTL, and ``top_e2e`` compares the traces, written records and phase steps of its pulses with the reference model.
+
+Verilator does not take the netlist with the PDK's Verilog cell models in reasonable time. It weighs the inlining of every cell instance against all other instances of the same cell, which for 385,816 instances had not finished after more than an hour. Yosys therefore first replaces every cell instance by the logic of its function in the PDK's RVT liberty files at the typical corner, and keeps the design modules and the fakeram macros as they are. What Verilator builds is thus the synthesized netlist with the cell functions inlined by Yosys, not the PDK's Verilog cell models. To show that the two agree, an Icarus bench compares every cell type of the netlist between its liberty function and its PDK model before the build, with no difference allowed in four-state values. A gate gets every input word, and a flip-flop gets 4,000 random steps of clock, data, reset and set. The bench reports a deliberate test fault planted in a copy of the liberty cells, in an AND2 or in the asynchronous reset of a flip-flop. Verilator is a two-state simulator, so the unknown values of the PDK models are checked by ``make gate-reset`` only.
+
+The Verilator run writes about 290 MB of C++, which is compiled without optimization, file by file, after Verilator has exited, so that the two do not hold memory at the same time. ``JOBS`` sets the parallel compile jobs.
+
+===================  ===================================  ==============================================================
+Target               Netlist                              Result
+===================  ===================================  ==============================================================
+``make gate-reset``  First whole-design synthesis         Passed, 0 errors in 20 + 400 cycles
+``make gate-reset``  Second whole-design synthesis        Passed, 0 errors in 20 + 400 cycles
+``make gate-smoke``  Second whole-design synthesis        Passed, 72 cell types equal to the PDK models, ``top_smoke`` passed
+``make gate-e2e``    Second whole-design synthesis        Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
+``make gate-reset``  Released RTL                         Passed, 0 errors in 20 + 400 cycles
+``make gate-smoke``  Released RTL                         Passed, 67 cell types equal to the PDK models, ``top_smoke`` passed
+``make gate-e2e``    Released RTL                         Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
+===================  ===================================  ==============================================================
+
+``make gate-smoke JOBS=2`` took 16 min 12 s at a peak of 6.4 GB, on a machine that was also running a layout and other builds at a load average of 12 to 16. Yosys took 2 min 33 s (4.0 GB), the cell comparison 16 s, Verilator 7 min 1 s (6.2 GB) and the C++ compile 6 min 21 s. ``top_smoke`` itself is short. It resets the block and runs 37 cycles of register accesses. It checks the ID, version and status registers after reset, an interrupt enable written and read back, and PSLVERR on a write to a read-only register, with the memory checker, scoreboard and stream parser at zero errors, but it sends no pulse through the sample path.
+
+``top_e2e`` carries six pulses of 2,048 bins from the ADC samples through the memory to the trace stream. ``make gate-e2e`` took 4 min 11 s at 43 MB, and the trace summary and phase-step errors (RMS 0.1754 mrad, peak 1.3104 mrad) are those of the RTL run of ``make test``.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The runs below were made on earlier versions of the RTL or stopped before they finished. They are kept because they give figures that the runs above do not, such as the slack of each unit before layout and the size of the full phase demodulator's layout.
+
+Synthesis of each unit on early RTL
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every row was measured with ``make synth JD_DESIGN=<unit>`` on an early version of the RTL, before the failed-write map moved into a macro, the PPS servo loop was added and the time base, scheduler, packer and control were changed. No row is of the released RTL, whose cells per unit are given with the whole design above. The timing is taken as for the whole design, and the number of failing endpoints is given in parentheses. The last column is the worst WC setup slack between two registers, which leaves out the port budgets.
 
 ==================  ======  ==========  ==================  ========  =======  ========  ==========  =============
 Unit                Cells   Area (µm²)  Macros              WC setup  WC hold  BC setup  BC hold     WC reg to reg
@@ -122,61 +263,12 @@ jd_control          18,732  2,694                           580.8     66.9     9
 
 Cell counts include the macros, and areas include the macro area. No unit has a path from an input port straight to an output port.
 
-The negative BC hold slacks of the gauge filter and the state streamer come from registers that drive the data pins of a fakeram macro directly (the gauge delay line and the streamer's write buffer in the five worst paths). The macro's Liberty hold time of 50 ps is longer than the clock-to-output delay of a fast-corner flip-flop with an ideal clock. The hold repair after clock tree synthesis is meant to fix such paths, but it was not run on these two units.
+The negative BC hold slacks of the gauge filter and the state streamer come from registers that drive the data pins of a fakeram macro directly (the gauge delay line and the streamer's write buffer in the five worst paths). The macro's Liberty hold time of 50 ps is longer than the clock-to-output delay of a fast-corner flip-flop with an ideal clock. The hold repair after clock tree synthesis is meant to fix such paths. It did so in the gauge filter's second layout, and the state streamer has no finished layout yet.
 
-Synthesis of the reduced layouts
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+First whole-design runs
+^^^^^^^^^^^^^^^^^^^^^^^
 
-Each part of the downconverter and the phase demodulator in the layout list was synthesized alone on the final RTL with ``make synth JD_DESIGN=<layout>``, and timed as the units above. The full-size matched filter and phase demodulator were run the same way for comparison. The last column names the start and end of the worst WC setup path.
-
-============================  =======  ==========  ================  ========  =======  ========  =======  =============  ==========================================
-Layout                        Cells    Area (µm²)  Macros            WC setup  WC hold  BC setup  BC hold  WC reg to reg  Worst WC setup path
-============================  =======  ==========  ================  ========  =======  ========  =======  =============  ==========================================
-jd_dc_mixer                   22,241   2,824                         582.5     67.2     969.7     30.8     1,068.1        ``adc_i`` input to the sine table index
-jd_dc_hb1                     13,146   2,067                         371.2     67.2     912.2     30.8     371.2          Pre-add register to the signed-digit sum
-jd_dc_hb2                     21,403   3,509                         188.9     67.2     780.9     30.8     447.8          ``x_i`` input to the pre-add register
-jd_dc_mf_8taps                34,936   5,526       1 fakeram_256x64  949.8     58.5     1,166.5   2.4      949.8          Multiplier product to the first tree stage
-jd_dc_mf (full size)          135,254  19,524      1 fakeram_256x64  713.3     58.5     1,170.0   2.4      713.3          Multiplier product to the first tree stage
-jd_phase_demod_1stage         28,042   3,914                         579.2     67.2     1,232.8   30.8     579.2          CORDIC output to the gain multiplier
-jd_phase_demod (full size)    41,372   5,676                         626.7     67.2     1,228.1   30.8     626.7          CORDIC output to the gain multiplier
-============================  =======  ==========  ================  ========  =======  ========  =======  =============  ==========================================
-
-Every part meets both corners before placement, and each reduced layout has the same worst path as its full-size unit. In the matched filter that path has 236 ps more slack at 8 taps than at 32. The logic of the four-input add is the same in both. The difference most likely comes from synthesis, which maps the add to a shorter chain of cells (18 against 22) in the smaller module, so the reduced layout is optimistic on this path. The worst path of the second half-band filter starts at its ``x_i`` input, where the 562.5 ps input budget leaves the pre-add +188.9 ps. Inside the downconverter the same pre-add is fed from a register of the first half-band filter. The written constraints of each run (``1_synth.sdc``) give every input except ``clk_i`` and ``rst_ni`` and every output both a minimum and a maximum delay. This was read from the files once, and no make target checks it.
-
-Layout of the phase demodulator
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The full phase demodulator was run with ``make pnr JD_DESIGN=jd_phase_demod`` on four threads, before it was given its reduced layout. It reached detailed routing, which was stopped before it completed, so the layout has no routed result, no router DRC count and no timing after routing.
-
-==================  ====================================================================  ========  ===========
-Stage               Result                                                                Time      Peak memory
-==================  ====================================================================  ========  ===========
-Synthesis           40,715 cells                                                          5.6 min   0.4 GB
-Floorplan           Core of 13,998 µm² at 40 % utilization                                2.3 min   0.5 GB
-Placement           42,638 cells, 41 % utilization                                        18.6 min  1.0 GB
-Clock tree          46,034 cells, 44 % utilization, 2,771 hold buffers                    4.2 min   0.9 GB
-Global routing      No overflow on any layer, 202,132 µm of wire                          22.6 min  1.4 GB
-Detailed routing    Stopped at 90 % of the first pass with 4,083 violations open          52.3 min  12.4 GB
-Finish              Not run
-==================  ====================================================================  ========  ===========
-
-Detailed routing was stopped because its memory had grown past 12 GB on a machine of 24 GB shared with other jobs, and its first pass was still incomplete. The violation count of an unfinished first pass says nothing about the final DRC result.
-
-The timing after clock tree synthesis was taken with propagated clocks and placement parasitics, by the same corner report that ``make pnr`` writes for this stage.
-
-======  ===================  ==================
-Corner  Setup, worst slack   Hold, worst slack
-======  ===================  ==================
-WC      373.9 ps             28.7 ps
-BC      987.2 ps             0.3 ps
-======  ===================  ==================
-
-No endpoint fails setup or hold at either corner after the clock tree, so the total negative slack is zero.
-
-Synthesis of the whole design
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The run below took 133 min 20 s on two threads beside other jobs. It is of the RTL before this release's area changes to the time base, pulse scheduler, PPS servo and control and its fixes in the sample path and streamer. The timing is taken as for the units.
+The first whole-design run took 133 min 20 s on two threads beside other jobs. It is of the RTL before this release's area changes to the time base, pulse scheduler, PPS servo and control and its fixes in the sample path and streamer. The timing is taken as for the released RTL.
 
 =========  ===========  ===================
 Check      Worst slack  Failing endpoints
@@ -211,117 +303,49 @@ The cell counts are from ``synth_stat.txt``. The per-unit slacks were read from 
 * In the state streamer, the write buffer register (``bwr_q``) drives the data pins of the write buffer macro directly, at -1.9 ps on all 256 bits.
 * In the gauge filter, the delayed phase and step registers (``phase2_q``, ``step2_q``) drive the data pins of the delay line macro, at down to -1.7 ps on 48 bits.
 
-As described for the units above, the macro's hold time is longer than the clock-to-output delay of a fast-corner flip-flop under an ideal clock. These paths are left to the hold repair after clock tree synthesis. In the routed trace packer, whose FIFO macro is also driven straight from registers, no endpoint fails hold at either corner.
+As described for the unit runs above, the macro's hold time is longer than the clock-to-output delay of a fast-corner flip-flop under an ideal clock. These paths are left to the hold repair after clock tree synthesis. In the routed trace packer, whose FIFO macro is also driven straight from registers, no endpoint fails hold at either corner.
 
-A second run, after the area changes, had 385,816 cells, a WC setup slack of +153.9 ps and the same hold slacks as the run below. The latest run of ``make synth`` is of the released RTL, with the NCO announcement of refused launches, the launch-counting sequence number, the new reference-loss rule and the time base restart. It took 20 min 25 s on two threads beside ``make test`` and a paused layout, and it has 386,844 cells, including the same 7 macros.
+A second run, after the area changes, had 385,816 cells, a WC setup slack of +153.9 ps and the same hold slacks as the run of the released RTL.
 
-=========  ===========  ===================
-Check      Worst slack  Failing endpoints
-=========  ===========  ===================
-WC setup   +215.2 ps    0
-WC hold    +47.9 ps     0
-BC setup   +1,046.5 ps  0
-BC hold    -1.9 ps      304
-=========  ===========  ===================
+Layout of the full phase demodulator
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The worst WC setup path runs from the scheduler's countdown to its grid index register. The 304 failing endpoints were listed from the synthesized database with the same corners and constraints, and every one is a ``wd_in`` data pin of a fakeram macro: 256 of the streamer's write buffer (``fakeram7_256x256``) and 48 of the gauge filter's delay line (``fakeram_256x64``). The cell counts per unit are from ``synth_stat.txt``. A run between these two, with the same downconverter RTL, gave it 1,385 fewer cells, so the mapping is not exactly repeatable from run to run.
+The full phase demodulator was run with ``make pnr JD_DESIGN=jd_phase_demod`` on four threads, before it was given its reduced layout. It reached detailed routing, which was stopped before it completed, so the layout has no routed result, no router DRC count and no timing after routing.
 
-==================  =======
-Unit                Cells
-==================  =======
-jd_downconverter    192,505
-jd_phase_demod      41,975
-jd_state_streamer   37,750
-jd_control          21,858
-jd_pps_servo        21,695
-jd_pulse_scheduler  19,068
-jd_time_base        18,019
-jd_gauge_filter     12,338
-jd_adc_capture      10,677
-jd_trace_packer     10,444
-top level           515
-==================  =======
+==================  ====================================================================  ========  ===========
+Stage               Result                                                                Time      Peak memory
+==================  ====================================================================  ========  ===========
+Synthesis           40,715 cells                                                          5.6 min   0.4 GB
+Floorplan           Core of 13,998 µm² at 40 % utilization                                2.3 min   0.5 GB
+Placement           42,638 cells, 41 % utilization                                        18.6 min  1.0 GB
+Clock tree          46,034 cells, 44 % utilization, 2,771 hold buffers                    4.2 min   0.9 GB
+Global routing      No overflow on any layer, 202,132 µm of wire                          22.6 min  1.4 GB
+Detailed routing    Stopped at 90 % of the first pass with 4,083 violations open          52.3 min  12.4 GB
+Finish              Not run
+==================  ====================================================================  ========  ===========
 
-The downconverter's cells split into the matched filter (135,418), the mixer with its sine tables (22,387), the second half-band (20,616) and the first half-band (14,084).
+Detailed routing was stopped because its memory had grown past 12 GB on a machine of 24 GB shared with other jobs, and its first pass was still incomplete. The violation count of an unfinished first pass says nothing about the final DRC result.
 
+The timing after clock tree synthesis was taken with propagated clocks and placement parasitics, by the same corner report that ``make pnr`` writes for this stage.
 
+======  ===================  ==================
+Corner  Setup, worst slack   Hold, worst slack
+======  ===================  ==================
+WC      373.9 ps             28.7 ps
+BC      987.2 ps             0.3 ps
+======  ===================  ==================
 
-Layout of the units
-~~~~~~~~~~~~~~~~~~~
-
-Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four or six threads, and the figures come from ``make pnr-summary``. Slacks are in picoseconds, with propagated clocks and extracted parasitics.
-
-=====================  ======  ===  ========  =======  ========  =======  ======  ======  ========
-Unit                   Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result
-=====================  ======  ===  ========  =======  ========  =======  ======  ======  ========
-jd_trace_packer        yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met
-jd_adc_capture         yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met
-jd_time_base (1)       yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met
-jd_time_base (2)       yes     0    +76.2     +51.7    +834.4    +25.7    22,132  0       met
-jd_pulse_scheduler     yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met
-jd_gauge_filter (1)    yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed
-jd_gauge_filter (2)    yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met
-jd_dc_hb1              yes     0    +271.7    +55.0    +894.2    +22.9    15,029  0       met
-jd_dc_hb2              yes     0    +33.2     +53.3    +751.6    +21.7    23,541  0       met
-jd_pps_servo           yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met
-jd_control             yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met
-jd_phase_demod_1stage  yes     0    +339.8    +50.2    +1,091.9  +19.8    34,937  0       met
-jd_dc_mixer            yes     0    +400.3    +60.7    +921.7    +26.4    22,794  0       met
-jd_state_streamer      no                                                         4       stopped
-=====================  ======  ===  ========  =======  ========  =======  ======  ======  ========
-
-The trace packer, the capture unit, the time base and the scheduler met every check at the first attempt. The packer and the capture unit were laid out before the hold margin was set.
-
-The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow now repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
-
-The scheduler layout is of the final RTL and took 30 min on six threads. The time base's first layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added. Its second layout (2), of the released RTL, met every check in 25 min.
-
-The two half-band filters, the PPS servo and the control unit met every check at the first attempt, on six threads beside other jobs at a load average of 8 to 27. The half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage (``jd_phase_demod_1stage``) met every check at its first attempt in 28 min of run time, and the mixer in 25 min. The servo and control layouts are of the final RTL of those units, and the RTL of the half-bands, the mixer and the phase demodulator has not changed since their layouts.
-
-The state streamer's first attempt stopped in clock tree synthesis. After the clock tree, the flow's hold repair found 4,779 endpoints failing hold, by up to 433.8 ps and 358.8 ns in all. It inserted 8,380 hold buffers, the most that the resizer allows, and stopped with 268.7 ps still missing on ``u_read/req_q[0]``, a register fed from an input port. The streamer's clock tree has 7,133 register sinks in six levels and its four macros on a separate branch, so its insertion delay, at the slow corner in particular, is far above the 93.75 ps minimum input delay of the port budgets. In the whole design these inputs come from registers of other units on the same clock tree, so most of the failures are an artefact of laying the unit out alone. Because the flow writes no database when the repair fails, the clock tree step was run again on a copy with the repair skipped (``SKIP_CTS_REPAIR_TIMING=1``) and timed with placement parasitics. The clock reaches the registers after 527 ps at WC and 380 ps at BC, of which 163 ps and 129 ps are the root buffer and 147 ps and 117 ps one leaf buffer. Before any repair, 2,600 endpoints fail hold at WC, every one fed from an input port, and 4,097 at BC, 3,251 of them from input ports and 846 from registers. A second attempt needs port budgets that include the partner's clock latency, for example through a virtual clock with a source latency, which would change the constraints of every unit, and has not been run.
-
-The trace packer layout took 2 h 18 min in all, of which 23 min was global routing and 87 min detailed routing, at a peak of 6.3 GB. The router started with 2,461 violations and cleared them in four passes. The flow inserted 1,518 hold buffers after the clock tree and then found no hold violation with global-route parasitics. The corner report of the clock tree stage, which estimates parasitics from placement, still showed hold failing by up to 10.6 ps at WC on five flip-flops fed from the ``gf_i`` input port. These paths pass in the routed layout. A unit laid out alone has a clock insertion delay (261 ps at WC here) far above its 93.75 ps minimum input delay, so its input paths need such buffers, and the full design would need fewer. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
-
-The packer layout was of the RTL before this release's area changes. The packer's own RTL is the same in the final tree, and the RAM wrapper only gained a branch for shapes that have no macro, which the packer does not use.
-
-The ADC capture layout is of the final RTL. It took 28 min in all, of which 17 min was detailed routing, at a peak of 4.3 GB. The flow inserted 237 hold buffers after the clock tree. The router cleared its 1,625 first-pass violations in six passes. The core is 3,376 µm² at 42 % utilization.
-
-Gate-level simulation
-~~~~~~~~~~~~~~~~~~~~~
-
-The checks take the netlist that ``make synth`` writes (``1_2_yosys.v``, the last netlist of synthesis, which the flow reads back into its database). The fakeram macros use the project's own simulation models. The netlist is simulated as it is, without timing.
-
-``make gate-reset`` builds ``dv/gate/tb_gate_reset.sv`` around the netlist and the PDK's RVT cell models in Icarus, where every flip-flop and macro word starts unknown. It holds ``rst_ni`` low for 20 cycles and expects every VALID, ``pready_o``, ``launch_ser_o`` and ``pps_out_ser_o`` to be 0 from the first clock edge on. It then releases reset and checks after each of the next 400 cycles that no control output is unknown. The control outputs are ``pready_o``, ``pslverr_o``, every AXI4 VALID and READY that the block drives, ``m_axis_tvalid_o``, ``irq_o``, the three DAC pins, ``launch_ser_o`` and ``pps_out_ser_o``. Last, ``pready_o`` must be high. The check was also run on a copy of the netlist in which the reset synchronizer's two flip-flops had their reset input tied off, as a deliberate test fault, and it failed there with every control output unknown from the first cycle.
-
-``make gate-smoke`` builds ``tb_top`` around the netlist in Verilator and runs ``top_smoke`` with the arguments of ``make test``. It starts from random initial state, as the RTL runs do. The bench names no signal inside ``jd_top``, so only the RTL file list, the time base's bound assertions and the coverage monitors are left out (``dv/builds/gate_top.f``). ``make gate-e2e`` runs ``top_e2e``, also with the arguments of ``make test``, on the bench that ``make gate-smoke`` built, and refuses to run when that bench was built from another netlist. Both tests check as they do on the RTL, and ``top_e2e`` compares the traces, written records and phase steps of its pulses with the reference model.
-
-Verilator does not take the netlist with the PDK's Verilog cell models in reasonable time. It weighs the inlining of every cell instance against all other instances of the same cell, which for 385,816 instances had not finished after more than an hour. Yosys therefore first replaces every cell instance by the logic of its function in the PDK's RVT liberty files at the typical corner, and keeps the design modules and the fakeram macros as they are. What Verilator builds is thus the synthesized netlist with the cell functions inlined by Yosys, not the PDK's Verilog cell models. To show that the two agree, an Icarus bench compares every cell type of the netlist between its liberty function and its PDK model before the build, with no difference allowed in four-state values. A gate gets every input word, and a flip-flop gets 4,000 random steps of clock, data, reset and set. The bench reports a deliberate test fault planted in a copy of the liberty cells, in an AND2 or in the asynchronous reset of a flip-flop. Verilator is a two-state simulator, so the unknown values of the PDK models are checked by ``make gate-reset`` only.
-
-The Verilator run writes about 290 MB of C++, which is compiled without optimization, file by file, after Verilator has exited, so that the two do not hold memory at the same time. ``JOBS`` sets the parallel compile jobs.
-
-===================  ===================================  ==============================================================
-Target               Netlist                              Result
-===================  ===================================  ==============================================================
-``make gate-reset``  First whole-design synthesis         Passed, 0 errors in 20 + 400 cycles
-``make gate-reset``  Second whole-design synthesis        Passed, 0 errors in 20 + 400 cycles
-``make gate-smoke``  Second whole-design synthesis        Passed, 72 cell types equal to the PDK models, ``top_smoke`` passed
-``make gate-e2e``    Second whole-design synthesis        Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
-``make gate-reset``  Released RTL                         Passed, 0 errors in 20 + 400 cycles
-``make gate-smoke``  Released RTL                         Passed, 67 cell types equal to the PDK models, ``top_smoke`` passed
-``make gate-e2e``    Released RTL                         Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
-===================  ===================================  ==============================================================
-
-``make gate-smoke JOBS=2`` took 16 min 12 s at a peak of 6.4 GB, on a machine that was also running a layout and other builds at a load average of 12 to 16. Yosys took 2 min 33 s (4.0 GB), the cell comparison 16 s, Verilator 7 min 1 s (6.2 GB) and the C++ compile 6 min 21 s. ``top_smoke`` itself is short. It resets the block and runs 37 cycles of register accesses. It checks the ID, version and status registers after reset, an interrupt enable written and read back, and PSLVERR on a write to a read-only register, with the memory checker, scoreboard and stream parser at zero errors, but it sends no pulse through the sample path.
-
-``top_e2e`` carries six pulses of 2,048 bins from the ADC samples through the memory to the trace stream. ``make gate-e2e`` took 4 min 11 s at 43 MB, and the trace summary and phase-step errors (RMS 0.1754 mrad, peak 1.3104 mrad) are those of the RTL run of ``make test``.
+No endpoint fails setup or hold at either corner after the clock tree, so the total negative slack is zero.
 
 Checks not run
 ~~~~~~~~~~~~~~
 
 The following checks were not run, or did not complete, and none of them counts as passed.
 
-* The gate-level tests run without timing, so they show the netlist's function only. No SDF annotation or timing simulation was run.
-* ``make pnr`` finished on the trace packer and the ADC capture in this release. The gauge filter layout of the final RTL was still in detailed routing. The other seven units have no layout of the final RTL. The time base layout above is of an earlier version, and the phase demodulator's layout was stopped in detailed routing.
+* The layouts of the state streamer, the matched filter at 8 taps and the capture unit on the released RTL are pending (see the layout table). Until they finish, the state streamer and the matched filter have no finished layout, and the capture unit has a layout of its earlier RTL only.
+* The full-size matched filter and phase demodulator were not laid out. Their reduced layouts stand for them as the Reduced layouts section describes.
 * The whole design was not laid out, so the BC hold failures on the macro data pins after synthesis were not shown to be repaired in the full design.
+* The build folders of the trace packer, the first capture layout, both gauge filter attempts and the scheduler were not kept. Their rows were taken with ``make pnr-summary`` when each layout finished, and they cannot be printed again.
+* The gate-level tests run without timing, so they show the netlist's function only. No SDF annotation or timing simulation was run.
 
 The PDK's FF libraries do not have every timing arc of the SS libraries for some XOR2, XNOR2 and half-adder cells, and OpenSTA warns about it when both corners are loaded. The BC figures of paths through these cells have not been checked in any other way.
