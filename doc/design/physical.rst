@@ -345,7 +345,7 @@ The following checks were not run, or did not complete, and none of them counts 
 * The layouts of the state streamer, the matched filter at 8 taps and the capture unit on the released RTL are pending (see the layout table). Until they finish, the state streamer and the matched filter have no finished layout, and the capture unit has a layout of its earlier RTL only.
 * The full-size matched filter and phase demodulator were not laid out. Their reduced layouts stand for them as the Reduced layouts section describes.
 * The whole design was not laid out, so the BC hold failures on the macro data pins after synthesis were not shown to be repaired in the full design.
-* The build folders of the trace packer, the first capture layout, both gauge filter attempts and the scheduler were not kept. Their rows were taken with ``make pnr-summary`` when each layout finished, and they cannot be printed again.
+* The build folders of the trace packer, the first capture layout, both gauge filter attempts and the scheduler were not kept. Their rows were read from the reports of those runs, and ``make pnr-summary`` cannot print them again.
 * The gate-level tests run without timing, so they show the netlist's function only. No SDF annotation or timing simulation was run.
 
 The PDK's FF libraries do not have every timing arc of the SS libraries for some XOR2, XNOR2 and half-adder cells, and OpenSTA warns about it when both corners are loaded. The BC figures of paths through these cells have not been checked in any other way.
