@@ -125,6 +125,13 @@ corners() {
 
 # Run each design through the stages
 for design in $designs; do
+  # Note the source version, because a layout outlives many commits
+  mkdir -p "$out/$design"
+  {
+    git -C "$root" rev-parse HEAD 2>/dev/null || echo "not a git checkout"
+    git -C "$root" status --porcelain 2>/dev/null
+  } > "$out/$design/source_version.txt"
+
   for target in $targets; do
     echo "== flow: $design $target"
     flow "$design" "$target"

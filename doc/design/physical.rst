@@ -151,7 +151,7 @@ earlier       The unit's logic has changed since the layout
 not recorded  The version was not kept
 ============  ==============================================================================================
 
-The flow does not record the version it was started from, so the RTL column was found by comparing each unit's files between that version and the released RTL. Rows marked pending are layouts of the released RTL that had not finished when this document was written.
+The flow now writes the commit it was started from, with any local changes, to ``source_version.txt`` in each design's build folder. The earlier layouts predate this, so their RTL column was found by comparing each unit's files between the version they were started from and the released RTL. Rows marked pending are layouts of the released RTL that had not finished when this document was written.
 
 =========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========
 Layout                     RTL           Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result
