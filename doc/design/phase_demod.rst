@@ -96,6 +96,13 @@ Total                                                            1.12·10^-4
 
 The relative magnitude error is bounded by the truncation of ``mag`` to 16 bits (3.05·10^-5), the inputs (1.08·10^-5), the datapath (1.08·10^-5), the rounded inverse gain (1.8·10^-6) and the truncated gain products (1·10^-6), 6·10^-5 in total. Both bounds are far inside the phase accuracy that the requirements set for the whole sample path (1 mrad RMS and 4 mrad peak).
 
+Error of the stored samples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bounds above compare the step with the angle of z formed from the 15-bit samples. Against a float64 sample path the samples themselves are in error, because every component is rounded to its LSB at the downconverter output, and the roundings of the mixer and both half-bands reach it through the filters. If each component is within d LSB of its exact value, the error of z is at most 2d(\|v\| + \|vp\|), where \|v\| = sqrt(\|X\|² + \|Y\|²) is the magnitude of the current samples over both polarizations and \|vp\| that of the previous samples. The step error from the samples is therefore at most 2d(\|v\| + \|vp\|)/\|z\|. Both samples are 15-bit words, the current one at the downconverter output and the previous one in the record, so d is at least 0.5 LSB whatever the internal widths.
+
+While a bin keeps its polarization state from pulse to pulse, \|z\| is close to \|v\|·\|vp\| and the bound becomes 2d(1/\|v\| + 1/\|vp\|). With d = 0.5 it stays within 3.888 mrad, the 4 mrad peak less the demodulator's 1.12·10^-4 rad, when both samples are above 515 LSB. When the polarization states of the two pulses differ, \|z\| can be a small fraction of \|v\|·\|vp\|. FADE_THRESH compares \|z\| alone, so it can then pass a bin whose step error is several mrad. For the 4 mrad peak to hold on every bin above the threshold, FADE_THRESH must be at least 2d(\|v\| + \|vp\|)/3.888 mrad for the largest samples that you expect. With every component at full scale (\|v\| = \|vp\| = 32,766) and d = 0.5 this is 16,854,939 (0x0101_2F9B). Note that this is a lower limit, because the earlier roundings make d larger than 0.5 LSB.
+
 Fade comparison
 ---------------
 
