@@ -115,6 +115,11 @@ top_servo_fullscale_phase_BUILD := top
 top_servo_fullscale_phase_ARGS := $(top_servo_fullscale_ARGS) +phase_target
 top_servo_fullscale_phase_XFAIL := bins that pair a small sample with a large one exceed the 4 mrad peak at full scale
 
+# The same with the fading threshold at the specification's minimum for samples at full scale
+RUNS += top_servo_fullscale_phase_rule
+top_servo_fullscale_phase_rule_BUILD := top
+top_servo_fullscale_phase_rule_ARGS := $(top_servo_fullscale_phase_ARGS) +fade_thresh=01012F9B
+
 # Loop switched off so that LOCKED falls one cycle before, in and one cycle after a launch decision
 RUNS += top_header_flag_edges
 top_header_flag_edges_BUILD := top

@@ -390,6 +390,7 @@
       if (!$value$plusargs("window=%d", window)) window = 0;
       if (!$value$plusargs("period=%d", cfg.period_ns)) cfg.period_ns = 16000;
       if (!$value$plusargs("win_length=%d", cfg.win_length)) cfg.win_length = 1024;
+      void'($value$plusargs("fade_thresh=%h", cfg.fade_thresh));
 
       // Send zero converter codes unless full scale is asked for, because only headers are checked and the
       // synthesizer costs time
