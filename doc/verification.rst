@@ -120,6 +120,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - The same closed loop at 100 us while the converters are driven with synthesized input near, at and past full scale, changing level every interval, with the unit assertions enabled and overrange reported in the trailers. The pulses launched before lock are checked against the reference model (trace samples, headers and trailers, launch edges and written records), and their launch edges after the loop's time step are taken in the stepped time. They must span the four converter levels. Pulses launched after lock are not compared, because the scoreboard expects the lock flags clear, and a grid point skipped by a forward step would end the comparison there.
    * - ``top_servo_fullscale_phase``
      - The same run with the phase accuracy target checked over the pulses before lock. Known issue, see the README.
+   * - ``top_servo_fullscale_phase_rule``
+     - The same check with FADE_THRESH at the minimum that the phase demodulator design gives for samples at full scale (Error of the stored samples), 0x0101_2F9B.
    * - ``step_busy_hold``, ``ref_step_edge``, ``step_catchup``, ``armed_latency``, ``launch_residual``
      - A CMD.STEP held until the time base takes it, reference edges placed around a step, a step while the scheduler catches up, latency and addend writes refused while armed and applied when disarmed, and the launch residual on every launch.
    * - ``addend_step_race``
