@@ -29,7 +29,7 @@ Testbenches
    * - ``tb_gauge``
      - The gauge filter and trace packer at the top level, reusing the ``tb_top`` environment, with a bit-exact gauge model fed from the records that the block reads and writes.
 
-The benches ``tb_top``, ``tb_gauge`` and ``tb_timing`` and the gate-level reset check place ``jd_top`` through one harness, ``tb_harness`` in ``dv/harness``. It ties PPROT to 0 and carries the AXI4 and AXI4-Stream ports as the packed request, response and stream structs of the design package, so that a bench connects each of these buses as one signal. The design is its instance ``u_dut``, and a test that reaches an internal net names it through ``u_harness.u_dut``.
+The benches ``tb_top``, ``tb_gauge``, ``tb_timing`` and ``tb_regs`` and the gate-level reset check place ``jd_top`` through one harness, the include file ``tb_harness.svh`` in ``dv/harness``. It declares the signals of every port, ties PPROT to 0 and carries the AXI4 and AXI4-Stream ports as the packed request, response and stream structs of the design package, so that a bench drives each of these buses as one signal. The bench that includes it must declare ``clk`` and ``rst_n`` and import the design package. The design is the bench's instance ``u_dut``, and a test that reaches an internal net names it through ``u_dut``.
 
 Runs
 ----

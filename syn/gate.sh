@@ -34,7 +34,7 @@ case $check in
   reset)
     # Start every flop and RAM word unknown in Icarus and check the control outputs after reset
     echo "== gate: Icarus build of the reset check"
-    iverilog -g2012 -o "$out/tb_gate_reset.vvp" -s tb_gate_reset rtl/jd_pkg.sv dv/harness/tb_harness.sv \
+    iverilog -g2012 -o "$out/tb_gate_reset.vvp" -s tb_gate_reset -I dv/harness rtl/jd_pkg.sv \
       dv/gate/tb_gate_reset.sv rtl/sim/*.sv "$netlist" "${libs[@]}" > "$out/reset_build.log" 2>&1 \
       || { tail -20 "$out/reset_build.log"; echo "gate reset: build FAIL"; exit 1; }
     echo "== gate: Icarus run"

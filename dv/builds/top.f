@@ -1,13 +1,13 @@
 -f rtl/jd_sim_models.f
 -f rtl/jd_top.f
 dv/sva/jd_time_base_sva.sv
++incdir+dv/harness
 +incdir+dv/env
 +incdir+dv/tb_top
 dv/env/jd_regs_pkg.sv
 dv/env/jd_env_pkg.sv
 dv/tb_top/tb_top_if.sv
 dv/tb_top/jd_top_tests_pkg.sv
-dv/harness/tb_harness.sv
 dv/tb_top/tb_top.sv
 // Compile at -O1 and keep the test sequences in class methods: module tasks with timing controls are inlined
 // into one coroutine that gcc at -O1 takes over 15 minutes to compile

@@ -11,59 +11,18 @@ module tb_gate_reset;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic [AdcLanes-1:0][AdcWidth-1:0] adc_x = '0;
-  logic [AdcLanes-1:0][AdcWidth-1:0] adc_y = '0;
-  logic [ApbAddrWidth-1:0] paddr = '0;
-  logic psel = 1'b0;
-  logic penable = 1'b0;
-  logic pwrite = 1'b0;
-  logic [ApbDataWidth-1:0] pwdata = '0;
-  logic [ApbDataWidth/8-1:0] pstrb = '0;
-  axi_rsp_t axi_rsp;
-  wire pready;
-  wire [ApbDataWidth-1:0] prdata;
-  wire pslverr;
-  axi_req_t axi_req;
-  axis_t axis;
-  wire [SerBins-1:0] pps_out;
-  wire [SerBins-1:0] launch;
-  wire dac_sclk;
-  wire dac_sync_n;
-  wire dac_sdin;
-  wire irq;
 
   int unsigned errors = 0;
   int unsigned cycle = 0;
 
-  tb_harness u_harness (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .adc_x_i    (adc_x),
-      .adc_y_i    (adc_y),
-      .paddr_i    (paddr),
-      .psel_i     (psel),
-      .penable_i  (penable),
-      .pwrite_i   (pwrite),
-      .pwdata_i   (pwdata),
-      .pstrb_i    (pstrb),
-      .pready_o   (pready),
-      .prdata_o   (prdata),
-      .pslverr_o  (pslverr),
-      .axi_req_o  (axi_req),
-      .axi_rsp_i  (axi_rsp),
-      .axis_o     (axis),
-      .tready_i   (1'b1),
-      .pps_ref_i  ('0),
-      .pps_out_o  (pps_out),
-      .launch_o   (launch),
-      .dac_sclk_o (dac_sclk),
-      .dac_sync_no(dac_sync_n),
-      .dac_sdin_o (dac_sdin),
-      .irq_o      (irq)
-  );
+  `include "tb_harness.svh"
 
-  // Accept every address and data beat and return no response
+  // Hold the inputs idle and accept every address and data beat with no response
   initial begin
+    adc_x = '0;
+    adc_y = '0;
+    tready = 1'b1;
+    pps_ref = '0;
     axi_rsp = '0;
     axi_rsp.aw_ready = 1'b1;
     axi_rsp.w_ready = 1'b1;
@@ -95,7 +54,7 @@ module tb_gate_reset;
     check("dac_sync_no", {7'b0, dac_sync_n});
     check("dac_sdin_o", {7'b0, dac_sdin});
     check("pps_out_ser_o", pps_out);
-    check("launch_ser_o", launch);
+    check("launch_ser_o", launch_word);
   endtask
 
   // Expect the reset value of an output while rst_ni is low
@@ -120,7 +79,7 @@ module tb_gate_reset;
       expect_low("m_axi_arvalid_o", {7'b0, axi_req.ar_valid});
       expect_low("m_axis_tvalid_o", {7'b0, axis.valid});
       expect_low("pps_out_ser_o", pps_out);
-      expect_low("launch_ser_o", launch);
+      expect_low("launch_ser_o", launch_word);
     end
     $display("gate reset: released after %0d cycles, %0d errors so far", ResetCycles, errors);
 

@@ -8,58 +8,13 @@ module tb_gauge;
 
   tb_gauge_if bus ();
 
-  // Block inputs
-  logic [AdcLanes-1:0][AdcWidth-1:0] adc_x;
-  logic [AdcLanes-1:0][AdcWidth-1:0] adc_y;
-  logic [ApbAddrWidth-1:0] paddr;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [ApbDataWidth-1:0] pwdata;
-  logic [ApbDataWidth/8-1:0] pstrb;
-  axi_rsp_t axi_rsp;
-  logic tready;
-  logic [SerBins-1:0] pps_ref;
+  // Clock and reset of the test interface
+  logic clk;
+  logic rst_n;
+  assign clk   = bus.clk;
+  assign rst_n = bus.rst_n;
 
-  // Block outputs
-  logic pready;
-  logic [ApbDataWidth-1:0] prdata;
-  logic pslverr;
-  axi_req_t axi_req;
-  axis_t axis;
-  logic [SerBins-1:0] pps_out;
-  logic [SerBins-1:0] launch_word;
-  logic dac_sclk;
-  logic dac_sync_n;
-  logic dac_sdin;
-  logic irq;
-
-  tb_harness u_harness (
-      .clk_i      (bus.clk),
-      .rst_ni     (bus.rst_n),
-      .adc_x_i    (adc_x),
-      .adc_y_i    (adc_y),
-      .paddr_i    (paddr),
-      .psel_i     (psel),
-      .penable_i  (penable),
-      .pwrite_i   (pwrite),
-      .pwdata_i   (pwdata),
-      .pstrb_i    (pstrb),
-      .pready_o   (pready),
-      .prdata_o   (prdata),
-      .pslverr_o  (pslverr),
-      .axi_req_o  (axi_req),
-      .axi_rsp_i  (axi_rsp),
-      .axis_o     (axis),
-      .tready_i   (tready),
-      .pps_ref_i  (pps_ref),
-      .pps_out_o  (pps_out),
-      .launch_o   (launch_word),
-      .dac_sclk_o (dac_sclk),
-      .dac_sync_no(dac_sync_n),
-      .dac_sdin_o (dac_sdin),
-      .irq_o      (irq)
-  );
+  `include "tb_harness.svh"
 
   // Clock of 1.875 ns
   initial bus.clk = 1'b0;

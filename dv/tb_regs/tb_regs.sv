@@ -6,96 +6,14 @@ module tb_regs;
   `include "tb_regs_common.svh"
 
   // Device under test at the top level
-  logic [AxiDataWidth-1:0] rdata_zero = '0;
-  logic [7:0] unused_ser;
-  logic [7:0] unused_launch;
-  logic [3:0] unused_axi_id[2];
-  logic [AxiAddrWidth-1:0] unused_axi_addr[2];
-  logic [7:0] unused_axi_len[2];
-  logic [2:0] unused_axi_size[2];
-  logic [1:0] unused_axi_burst[2];
-  logic unused_axi_lock[2];
-  logic [3:0] unused_axi_cache[2];
-  logic [2:0] unused_axi_prot[2];
-  logic [3:0] unused_axi_qos[2];
-  logic unused_axi_valid[2];
-  logic [AxiDataWidth-1:0] unused_wdata;
-  logic [AxiDataWidth/8-1:0] unused_wstrb;
-  logic unused_wlast;
-  logic unused_wvalid;
-  logic unused_bready;
-  logic unused_rready;
-  logic [AxisDataWidth-1:0] unused_tdata;
-  logic [AxisKeepWidth-1:0] unused_tkeep;
-  logic unused_tlast;
-  logic unused_tvalid;
-  logic unused_dac[3];
+  `include "tb_harness.svh"
 
-  jd_top u_top (
-      .clk_i(clk),
-      .rst_ni(rst_n),
-      .adc_x_i('0),
-      .adc_y_i('0),
-      .paddr_i(paddr),
-      .psel_i(psel),
-      .penable_i(penable),
-      .pwrite_i(pwrite),
-      .pwdata_i(pwdata),
-      .pstrb_i(pstrb),
-      .pprot_i(3'b000),
-      .pready_o(dut_pready),
-      .prdata_o(dut_prdata),
-      .pslverr_o(dut_pslverr),
-      .m_axi_awid_o(unused_axi_id[0]),
-      .m_axi_awaddr_o(unused_axi_addr[0]),
-      .m_axi_awlen_o(unused_axi_len[0]),
-      .m_axi_awsize_o(unused_axi_size[0]),
-      .m_axi_awburst_o(unused_axi_burst[0]),
-      .m_axi_awlock_o(unused_axi_lock[0]),
-      .m_axi_awcache_o(unused_axi_cache[0]),
-      .m_axi_awprot_o(unused_axi_prot[0]),
-      .m_axi_awqos_o(unused_axi_qos[0]),
-      .m_axi_awvalid_o(unused_axi_valid[0]),
-      .m_axi_awready_i(1'b0),
-      .m_axi_wdata_o(unused_wdata),
-      .m_axi_wstrb_o(unused_wstrb),
-      .m_axi_wlast_o(unused_wlast),
-      .m_axi_wvalid_o(unused_wvalid),
-      .m_axi_wready_i(1'b0),
-      .m_axi_bid_i('0),
-      .m_axi_bresp_i('0),
-      .m_axi_bvalid_i(1'b0),
-      .m_axi_bready_o(unused_bready),
-      .m_axi_arid_o(unused_axi_id[1]),
-      .m_axi_araddr_o(unused_axi_addr[1]),
-      .m_axi_arlen_o(unused_axi_len[1]),
-      .m_axi_arsize_o(unused_axi_size[1]),
-      .m_axi_arburst_o(unused_axi_burst[1]),
-      .m_axi_arlock_o(unused_axi_lock[1]),
-      .m_axi_arcache_o(unused_axi_cache[1]),
-      .m_axi_arprot_o(unused_axi_prot[1]),
-      .m_axi_arqos_o(unused_axi_qos[1]),
-      .m_axi_arvalid_o(unused_axi_valid[1]),
-      .m_axi_arready_i(1'b0),
-      .m_axi_rid_i('0),
-      .m_axi_rdata_i(rdata_zero),
-      .m_axi_rresp_i('0),
-      .m_axi_rlast_i(1'b0),
-      .m_axi_rvalid_i(1'b0),
-      .m_axi_rready_o(unused_rready),
-      .m_axis_tdata_o(unused_tdata),
-      .m_axis_tkeep_o(unused_tkeep),
-      .m_axis_tlast_o(unused_tlast),
-      .m_axis_tvalid_o(unused_tvalid),
-      .m_axis_tready_i(1'b1),
-      .pps_ref_des_i('0),
-      .pps_out_ser_o(unused_ser),
-      .launch_ser_o(unused_launch),
-      .dac_sclk_o(unused_dac[0]),
-      .dac_sync_no(unused_dac[1]),
-      .dac_sdin_o(unused_dac[2]),
-      .irq_o(dut_irq)
-  );
+  // Tie off the converter, memory, host and reference inputs
+  assign adc_x   = '0;
+  assign adc_y   = '0;
+  assign axi_rsp = '0;
+  assign tready  = 1'b1;
+  assign pps_ref = '0;
 
   `include "tb_regs_checks.svh"
   `include "tb_regs_top.svh"

@@ -46,12 +46,12 @@ task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [3
   @(negedge clk);
   penable = 1'b1;
   ->access_ev;
-  while (dut_pready !== 1'b1) begin
+  while (pready !== 1'b1) begin
     apb_waits++;
     @(negedge clk);
   end
-  rdata = dut_prdata;
-  err = dut_pslverr;
+  rdata = prdata;
+  err = pslverr;
   if (!hold) begin
     @(negedge clk);
     psel = 1'b0;

@@ -23,22 +23,11 @@ localparam int AccClr = 4;
 localparam int AccW = 5;
 localparam int AccLive = 6;
 
-// Clock and reset
+// Clock and reset. Reset starts high so that the first reset of a run is a falling edge at time 0, which
+// resets the flops before the first clock edge instead of at it.
 logic clk = 1'b0;
-logic rst_n = 1'b0;
+logic rst_n = 1'b1;
 always #1 clk = ~clk;
-
-// APB requester pins
-logic [ApbAddrWidth-1:0] paddr = '0;
-logic psel = 1'b0;
-logic penable = 1'b0;
-logic pwrite = 1'b0;
-logic [ApbDataWidth-1:0] pwdata = '0;
-logic [3:0] pstrb = '0;
-logic dut_pready;
-logic [31:0] dut_prdata;
-logic dut_pslverr;
-logic dut_irq;
 
 int errors = 0;
 int checks = 0;

@@ -213,17 +213,17 @@ task automatic top_interrupts();
   // Drive irq_o through the enable
   wr("IRQ_ENABLE", refused);
   wait_cycles(2);
-  check_true("irq_o low with nothing pending", dut_irq === 1'b0);
+  check_true("irq_o low with nothing pending", irq === 1'b0);
   apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), err);
   wait_cycles(2);
-  check_true("irq_o high on an enabled source", dut_irq === 1'b1);
+  check_true("irq_o high on an enabled source", irq === 1'b1);
   wr("IRQ_ENABLE", 0);
   wait_cycles(2);
-  check_true("irq_o low once disabled", dut_irq === 1'b0);
+  check_true("irq_o low once disabled", irq === 1'b0);
   wr("IRQ_ENABLE", refused);
   wr("IRQ_STATUS", refused);
   wait_cycles(2);
-  check_true("irq_o low once cleared", dut_irq === 1'b0);
+  check_true("irq_o low once cleared", irq === 1'b0);
   wr("IRQ_ENABLE", 0);
   wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
 endtask
@@ -330,12 +330,12 @@ task automatic run_top();
   paddr = 12'(jd_reg("ID"));
   @(negedge clk);
   penable = 1'b1;
-  while (dut_pready !== 1'b1) begin
+  while (pready !== 1'b1) begin
     apb_waits++;
     @(negedge clk);
   end
-  check_eq("ID read in the first cycle after reset", dut_prdata, reset_of("ID"));
-  check_true("ID read gave PSLVERR", dut_pslverr === 1'b0);
+  check_eq("ID read in the first cycle after reset", prdata, reset_of("ID"));
+  check_true("ID read gave PSLVERR", pslverr === 1'b0);
   $display("tb_regs: first access completed after %0d wait states", apb_waits);
   @(negedge clk);
   psel = 1'b0;
@@ -347,16 +347,16 @@ task automatic run_top();
   repeat (4) @(posedge clk);
   @(negedge clk);
   rst_n = 1'b1;
-  while (dut_pready !== 1'b1) @(negedge clk);
+  while (pready !== 1'b1) @(negedge clk);
   psel = 1'b1;
   penable = 1'b0;
   pwrite = 1'b0;
   paddr = 12'(jd_reg("STATUS"));
   @(negedge clk);
   penable = 1'b1;
-  check_true("pready_o low in the second ready cycle", dut_pready === 1'b1);
-  check_true("STATUS read in the first ready cycle gave PSLVERR", dut_pslverr === 1'b0);
-  check_eq("STATUS.IDLE read in the first ready cycle", dut_prdata & jd_const("JD_STATUS_IDLE"),
+  check_true("pready_o low in the second ready cycle", pready === 1'b1);
+  check_true("STATUS read in the first ready cycle gave PSLVERR", pslverr === 1'b0);
+  check_eq("STATUS.IDLE read in the first ready cycle", prdata & jd_const("JD_STATUS_IDLE"),
            jd_const("JD_STATUS_IDLE"));
   @(negedge clk);
   psel = 1'b0;

@@ -5,6 +5,18 @@ module tb_regs_unit;
 
   `include "tb_regs_common.svh"
 
+  // APB requester pins
+  logic [ApbAddrWidth-1:0] paddr = '0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [ApbDataWidth-1:0] pwdata = '0;
+  logic [ApbDataWidth/8-1:0] pstrb = '0;
+  logic pready;
+  logic [ApbDataWidth-1:0] prdata;
+  logic pslverr;
+  logic irq;
+
   // Control unit alone, with the other units modelled here
   ring_t ring;
   ring_idx_t ring_cur_idx;
@@ -43,9 +55,9 @@ module tb_regs_unit;
       .pwdata_i(pwdata),
       .pstrb_i(pstrb),
       .pprot_i(3'b000),
-      .pready_o(dut_pready),
-      .prdata_o(dut_prdata),
-      .pslverr_o(dut_pslverr),
+      .pready_o(pready),
+      .prdata_o(prdata),
+      .pslverr_o(pslverr),
       .ring_o(ring),
       .ring_cur_idx_o(ring_cur_idx),
       .enable_o(unit_enable),
@@ -70,7 +82,7 @@ module tb_regs_unit;
       .servo_regs_o(servo_regs),
       .servo_status_i(servo_status),
       .servo_events_i(servo_events),
-      .irq_o(dut_irq)
+      .irq_o(irq)
   );
 
   `include "tb_regs_checks.svh"

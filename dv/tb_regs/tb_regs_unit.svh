@@ -1041,7 +1041,7 @@ endtask
 // Count falling edges until irq_o rises, up to four holds
 task automatic cycles_to_irq(output int n);
   n = 0;
-  while (dut_irq !== 1'b1 && n < 4 * jd_const("JD_IDLE_HOLD_CYCLES")) begin
+  while (irq !== 1'b1 && n < 4 * jd_const("JD_IDLE_HOLD_CYCLES")) begin
     @(negedge clk);
     n++;
   end
@@ -1109,7 +1109,7 @@ task automatic unit_idle();
   wr("CTRL", jd_const("JD_CTRL_ENABLE"));
   wr("CTRL", 0);
   wait_cycles(hold - 1);
-  check_true("irq_o low before the hold ends", dut_irq === 1'b0);
+  check_true("irq_o low before the hold ends", irq === 1'b0);
   cap_idle = 1'b0;
   wait_cycles(1);
   cap_idle = 1'b1;
@@ -1286,7 +1286,7 @@ task automatic coef_write_timed(input int delay, output bit err, output logic id
     apb_write(12'(jd_reg("COEF_DATA")), 32'h0BAD, err);
     begin
       @setup_ev;
-      idle_at_setup = dut_irq;
+      idle_at_setup = irq;
     end
   join
 endtask
@@ -1488,7 +1488,7 @@ task automatic unit_reset_idle();
       apb_read(12'(jd_reg("STATUS")), data, err);
       begin
         @setup_ev;
-        ready_at_setup = dut_pready;
+        ready_at_setup = pready;
       end
     join
     check_true($sformatf("setup %0d cycles after the first ready cycle is a ready cycle", delay),

@@ -812,13 +812,13 @@ task automatic test_step_busy_hold();
     apb(1, RegCmd, 32'h8, rdata, err, access2);
     check(!err && access2 == setup_cycle + 1,
           $sformatf("CMD.STEP access in cycle %0d, error %0d", access2, err));
-    force u_harness.u_dut.u_time_base.servo_step_i = servo_first;
+    force u_dut.u_time_base.servo_step_i = servo_first;
     wait_until(taken + 1);
-    release u_harness.u_dut.u_time_base.servo_step_i;
+    release u_dut.u_time_base.servo_step_i;
     wait_until(taken + 10);
-    force u_harness.u_dut.u_time_base.servo_step_i = servo_second;
+    force u_dut.u_time_base.servo_step_i = servo_second;
     wait_until(taken + 11);
-    release u_harness.u_dut.u_time_base.servo_step_i;
+    release u_dut.u_time_base.servo_step_i;
     wait_cycles(300);
     model_step(taken + StepCycles, step_amount(2_500, 32'h0));
     model_step(taken + 2 * StepCycles, step_amount(333, 32'hC000_0000));

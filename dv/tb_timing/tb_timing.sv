@@ -64,61 +64,16 @@ module tb_timing;
   localparam int MinSpacingSlack = 0;
   localparam int StepCycles = 64;
 
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   longint cycle;
 
-  logic [11:0] paddr;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [31:0] pwdata;
-  logic [3:0] pstrb;
-  logic pready;
-  logic [31:0] prdata;
-  logic pslverr;
+  `include "tb_harness.svh"
 
-  axi_req_t axi_req;
-  axi_rsp_t axi_rsp;
-  axis_t axis;
-  logic [7:0] pps_ref;
-  logic [7:0] pps_out;
-  logic [7:0] launch_word;
-  logic dac_sclk;
-  logic dac_sync_n;
-  logic dac_sdin;
-  logic irq;
-
-  tb_harness u_harness (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .adc_x_i    (adc_x),
-      .adc_y_i    (adc_y),
-      .paddr_i    (paddr),
-      .psel_i     (psel),
-      .penable_i  (penable),
-      .pwrite_i   (pwrite),
-      .pwdata_i   (pwdata),
-      .pstrb_i    (pstrb),
-      .pready_o   (pready),
-      .prdata_o   (prdata),
-      .pslverr_o  (pslverr),
-      .axi_req_o  (axi_req),
-      .axi_rsp_i  (axi_rsp),
-      .axis_o     (axis),
-      .tready_i   (1'b1),
-      .pps_ref_i  (pps_ref),
-      .pps_out_o  (pps_out),
-      .launch_o   (launch_word),
-      .dac_sclk_o (dac_sclk),
-      .dac_sync_no(dac_sync_n),
-      .dac_sdin_o (dac_sdin),
-      .irq_o      (irq)
-  );
+  // Host always ready
+  assign tready = 1'b1;
 
   // Converter words
-  logic [1:0][13:0] adc_x;
-  logic [1:0][13:0] adc_y;
   int adc_mode;
   logic [13:0] ramp_code;
   logic [14:0] prbs_history;
@@ -171,8 +126,7 @@ module tb_timing;
 
   // Read the time base output of this cycle from inside the block
   function automatic tfix_t core_time();
-    return tfix_from(u_harness.u_dut.tai_time.sec, u_harness.u_dut.tai_time.ns,
-                     u_harness.u_dut.tai_time.frac);
+    return tfix_from(u_dut.tai_time.sec, u_dut.tai_time.ns, u_dut.tai_time.frac);
   endfunction
 
   // Sample the serial outputs and drive the plant every cycle
