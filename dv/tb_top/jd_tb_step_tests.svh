@@ -45,17 +45,12 @@
     // Start one APB transfer with its setup phase in a given cycle and wait for its end
     task apb_at(bit write, logic [11:0] addr, logic [31:0] data, longint setup_cycle, output logic [31:0] rdata,
                 output bit err);
-      int unsigned ticket;
-
       // Queue at a falling edge, where the environment's cycle count is settled
       if (bus.clk === 1'b1) @(negedge bus.clk);
       while (longint'(env.cycle) < setup_cycle - 1) @(negedge bus.clk);
       check(longint'(env.cycle) == setup_cycle - 1 && env.apb.completed == env.apb.issued,
             $sformatf("APB transfer to 0x%03h cannot start in cycle R + %0d", addr, setup_cycle - env.cycle_r));
-      ticket = env.apb.push(write, addr, data, 4'hF);
-      while (env.apb.completed < ticket) @(posedge bus.clk);
-      rdata = env.apb.last_rdata;
-      err = env.apb.last_err;
+      apb_transfer(write, addr, data, rdata, err);
       check(longint'(env.apb.done_cycle) - 2 == setup_cycle,
             $sformatf("APB transfer to 0x%03h set up in cycle R + %0d, planned R + %0d", addr,
                       longint'(env.apb.done_cycle) - 2 - env.cycle_r, setup_cycle - env.cycle_r));

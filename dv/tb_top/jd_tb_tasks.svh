@@ -25,10 +25,14 @@
 
     task apb_access(bit write, logic [11:0] addr, logic [31:0] data, output logic [31:0] rdata,
                               output bit err);
-      int unsigned ticket;
-
       // Queue at the falling edge so the driver starts at the next rising edge
       @(negedge bus.clk);
+      apb_transfer(write, addr, data, rdata, err);
+    endtask
+
+    // Queue one transfer now and wait for its end
+    task apb_transfer(bit write, logic [11:0] addr, logic [31:0] data, output logic [31:0] rdata, output bit err);
+      int unsigned ticket;
       ticket = env.apb.push(write, addr, data, 4'hF);
       while (env.apb.completed < ticket) @(posedge bus.clk);
       rdata = env.apb.last_rdata;
