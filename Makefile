@@ -55,9 +55,13 @@ help:
 	@echo "runs: make run-NAME, for example make -j2 run-top_smoke run-regs_top"
 	@echo "coverage: merge and report the coverage data of the last make test (make test coverage)"
 
-# Test runs: each dv/mk/*.mk fragment adds to BUILDS and RUNS
+# Test runs: each dv/mk/*.mk fragment adds to BUILDS and RUNS. $(call test_run,NAME,BENCH,ARGS) declares a
+# run of make test, and named_run one that is run by name only. NAME_TIMEOUT, NAME_POST and NAME_XFAIL follow
+# the call where a run needs them.
 BUILDS :=
 RUNS :=
+named_run = $(eval $(1)_BUILD := $(2))$(eval $(1)_ARGS := $(strip $(3)))
+test_run = $(eval RUNS += $(1))$(call named_run,$(1),$(2),$(3))
 include $(sort $(wildcard dv/mk/*.mk))
 
 # Lint every shipped build with Verilator and slang. The reduced layouts of syn/config.mk are

@@ -3,14 +3,6 @@
 BUILDS += demod
 demod_TOP := tb_demod
 
-RUNS += demod_random
-demod_random_BUILD := demod
-demod_random_ARGS := +seed=11 +test=random
-
-RUNS += demod_random_seed2
-demod_random_seed2_BUILD := demod
-demod_random_seed2_ARGS := +seed=29 +test=random +pulses=80
-
-RUNS += demod_corners
-demod_corners_BUILD := demod
-demod_corners_ARGS := +seed=5 +test=corners
+$(call test_run,demod_random,demod,+seed=11 +test=random)
+$(call test_run,demod_random_seed2,demod,+seed=29 +test=random +pulses=80)
+$(call test_run,demod_corners,demod,+seed=5 +test=corners)

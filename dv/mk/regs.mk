@@ -2,11 +2,7 @@
 BUILDS += regs
 regs_TOP := tb_regs
 
-RUNS += regs_top
-regs_top_BUILD := regs
-regs_top_ARGS := +seed=3 +regs_doc=doc/interface/registers.rst
-regs_top_XFAIL :=
-regs_top_POST :=
+$(call test_run,regs_top,regs,+seed=3 +regs_doc=doc/interface/registers.rst)
 
 # Control unit with its neighbours modelled in the bench
 BUILDS += regs_unit
@@ -15,8 +11,4 @@ regs_unit_TOP := tb_regs_unit
 # optimizing that code took over six minutes for a run of seconds
 regs_unit_VFLAGS := -O0 -CFLAGS -O0
 
-RUNS += regs_unit
-regs_unit_BUILD := regs_unit
-regs_unit_ARGS := +seed=5
-regs_unit_XFAIL :=
-regs_unit_POST :=
+$(call test_run,regs_unit,regs_unit,+seed=5)
