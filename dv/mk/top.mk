@@ -54,9 +54,7 @@ $(call test_run,top_servo_fullscale_phase,top,$(top_servo_fullscale_ARGS) +phase
 top_servo_fullscale_phase_XFAIL := bins that pair a small sample with a large one exceed the 4 mrad peak at full scale
 
 # The same with the fading threshold at the specification's minimum for samples at full scale
-RUNS += top_servo_fullscale_phase_rule
-top_servo_fullscale_phase_rule_BUILD := top
-top_servo_fullscale_phase_rule_ARGS := $(top_servo_fullscale_phase_ARGS) +fade_thresh=01012F9B
+$(call test_run,top_servo_fullscale_phase_rule,top,$(top_servo_fullscale_phase_ARGS) +fade_thresh=01012F9B)
 
 # Loop switched off so that LOCKED falls one cycle before, in and one cycle after a launch decision
 $(call test_run,top_header_flag_edges,top,+seed=72 +test=servo_flag_edges +ref_interval=100000 +max_cycles=4000000)
