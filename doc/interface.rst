@@ -57,7 +57,7 @@ dac_sdin_o             out  1      VCXO DAC serial data
 irq_o                  out  1      Interrupt, active high level
 =====================  ===  =====  ===========================================================
 
-The timing of the input and output delays is given for synthesis in the block's constraints: every input is sampled at the rising edge of ``clk_i`` and every output changes after it.
+Every input is sampled at the rising edge of ``clk_i`` and every output changes after it. The input and output delays that synthesis assumes are given in the Constraints section of the synthesis and layout chapter of the design document.
 
 Time positions
 --------------
