@@ -247,7 +247,7 @@ Exclusions
 Cover points
 ~~~~~~~~~~~~
 
-The cover points of the verification plan are covergroups, because ``get_coverage()`` returns 0 under Verilator the report reads their bins from the data files. Covergroups in ``dv/env/jd_coverage.svh`` sample the received traces in the scoreboard and the servo model's state in ``tb_servo``. Monitors in ``dv/coverage/jd_cov_monitors.sv`` are bound to the ports of the control unit, the phase demodulator, the state streamer and the top level, and to the map lookup of the streamer's read side, in every bench that contains them.
+The cover points are covergroups. Because ``get_coverage()`` returns 0 under Verilator, the report reads their bins from the data files. Covergroups in ``dv/env/jd_coverage.svh`` sample the received traces in the scoreboard and the servo model's state in ``tb_servo``. Monitors in ``dv/coverage/jd_cov_monitors.sv`` are bound to the ports of the control unit, the phase demodulator, the state streamer and the top level, and to the map lookup of the streamer's read side, in every bench that contains them.
 
 .. list-table::
    :header-rows: 1
