@@ -34,7 +34,7 @@ The benches ``tb_top``, ``tb_gauge``, ``tb_timing`` and ``tb_regs`` and the gate
 Runs
 ----
 
-The runs and what each one checks are listed below. A run marked as a known issue is reported by ``make test`` but does not fail it, and the README lists it with its reason.
+The runs and what each one checks are listed below. A run marked as a known issue is reported by ``make test`` but does not fail it, and the README lists it with its reason. Only the test's own failed check counts as the known issue. A time-out, a crash, an assertion or a missing binary fails the run as it would any other.
 
 .. list-table::
    :header-rows: 1

@@ -9,6 +9,7 @@ mkdir -p "$dir"
 rm -rf "$coverage" "$dir/$name.result" "$dir/$name.time" "${dir:?}/${name:?}"
 started=$SECONDS
 status=FAIL
+own_check_failed=0
 if [ ! -x "$bin" ]; then
   echo "missing binary $bin" > "$log"
 else
@@ -19,6 +20,11 @@ else
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q -E "^(TEST FAILED|%Error|%Fatal)" "$log"; then
     status=PASS
   fi
+
+  # Accept a known issue only as the test's own failed check, never a time-out, crash or assertion
+  if [ $rc -ne 124 ] && grep -q "^TEST FAILED" "$log" && ! grep -q -E "^(%Error|%Fatal)" "$log"; then
+    own_check_failed=1
+  fi
   if [ $status = PASS ] && [ -n "$post" ]; then
     mkdir -p "$dir/$name"
     if ! (eval "$post") >> "$log" 2>&1; then
@@ -27,7 +33,13 @@ else
   fi
 fi
 if [ -n "$xfail" ]; then
-  if [ $status = PASS ]; then status=XPASS; else status=XFAIL; fi
+  if [ $status = PASS ]; then
+    status=XPASS
+  elif [ $own_check_failed = 1 ]; then
+    status=XFAIL
+  else
+    echo "run.sh: a known issue that failed in another way than its own check" >> "$log"
+  fi
 fi
 echo "$status" > "$dir/$name.result"
 echo "$((SECONDS - started))" > "$dir/$name.time"
