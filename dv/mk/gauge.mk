@@ -5,6 +5,7 @@ gauge_TOP := tb_gauge
 
 $(call test_run,gauge,gauge,+seed=21 +test=gauge +max_cycles=400000)
 $(call test_run,gauge_dr2,gauge,+seed=22 +test=dr2 +max_cycles=400000)
+$(call test_run,gauge_dr2_hp,gauge,+seed=27 +test=dr2 +hp_k=4 +pulses=26 +max_cycles=600000)
 $(call test_run,strain_saturation,gauge,+seed=23 +test=saturation +max_cycles=200000)
 $(call test_run,hostbp,gauge,+seed=24 +test=hostbp +max_cycles=300000)
 

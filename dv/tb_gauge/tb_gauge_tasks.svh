@@ -162,6 +162,9 @@
     int trace_of[];
     int hp_written[][];
 
+    // Demodulator inputs of every pulse of the last checked arming
+    jd_gauge_in_t inputs[][];
+
     // Write log entries of each burst, in pulse order
     int wr_index[][$];
 
@@ -492,6 +495,26 @@
       totals.host_lost += tr.host_lost;
     endfunction
 
+    // Model the last arming again with the high-pass state carried from pulse to pulse by the model, not read back
+    // from memory, and note each bin's y0
+    function void chain_model(output jd_gauge_pulse chain[], output int y_before[][]);
+      int state[];
+      chain = new[inputs.size()];
+      y_before = new[inputs.size()];
+      foreach (inputs[n]) begin
+        jd_gauge_in_t in[];
+        in = inputs[n];
+        if (state.size() != in.size()) state = new[in.size()];
+        y_before[n] = new[in.size()];
+        foreach (in[b]) begin
+          in[b].y_old = state[b];
+          y_before[n][b] = results[n].hp_reset ? 0 : state[b];
+        end
+        chain[n] = jd_gauge_model::run(results[n].cfg, results[n].reinit, results[n].hp_reset, in);
+        state = chain[n].hp;
+      end
+    endfunction
+
     // Model every pulse of the arming and compare records, traces and counters
     task check_gauge_run(string label);
       int unsigned pulses = totals.pulses;
@@ -501,6 +524,7 @@
       results = new[pulses];
       trace_of = new[pulses];
       hp_written = new[pulses];
+      inputs = new[pulses];
       foreach (trace_of[n]) trace_of[n] = -1;
 
       // Received traces in order, by pulse index
@@ -524,6 +548,7 @@
         int unsigned hp_errors = 0, ovr = 0;
         longint c0 = window_start(n, cfg);
         gather(n, cfg, reinit, in, written);
+        inputs[n] = in;
         exp = jd_gauge_model::run(cfg, reinit, hp_reset, in);
         results[n] = exp;
         hp_written[n] = new[cfg.win_length];

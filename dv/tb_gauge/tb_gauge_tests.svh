@@ -91,23 +91,110 @@
       return longint'(reads[addr][n].cycle);
     endfunction
 
-    // One arming of the DR-2 case: L = 8, then L = 64 with averaging, strain rate in bypass
-    task dr2_run(string label, longint unsigned pulses);
-      jd_pulse_cfg first = make_cfg(8, 1, 0, 0, 4);
+    // One arming of the DR-2 case: the first set, then the second from pulse 6
+    task dr2_run(string label, jd_pulse_cfg first, jd_pulse_cfg second, longint unsigned pulses);
       env.synth.pulse_count = 0;
       env.synth.laser_phase = 0.0;
       start_run(first, label);
       wait_pulses(5, 64'(8) * 5400);
-      apply_cfg(make_cfg(64, 1, 0, 2, 6));
+      apply_cfg(second);
       wait_pulses(pulses, 64'(pulses + 4) * 5400);
       end_run();
       check_gauge_run(label);
     endtask
 
+    // Counts of the bad-pair checks of one arming
+    typedef struct {
+      int unsigned own_bad;
+      int unsigned late_partner;
+      int unsigned faded_partner;
+      int unsigned exposed;
+      int unsigned recovered;
+      int unsigned errors;
+    } dr2_counts_t;
+
+    // Compare every written y and sample of the last arming with the chained model. A bad bin, or a good bin with a
+    // bad partner, must give the invalid code and keep y0.
+    function dr2_counts_t check_bad_pairs(string label, jd_gauge_pulse chain[], int y_before[][]);
+      dr2_counts_t counts = '{default: 0};
+      int recover_until[];
+      foreach (chain[n]) begin
+        jd_gauge_pulse exp = chain[n];
+        int gauge = int'(exp.cfg.gauge);
+        int span = exp.cfg.hp_k == 0 ? chain.size() : 1 << exp.cfg.hp_k;
+        jd_trace tr;
+        if (trace_of[n] < 0) begin
+          check(0, $sformatf("%s pulse %0d: no trace", label, n));
+          continue;
+        end
+        tr = env.sink.traces[trace_of[n]];
+        if (tr.host_lost != 0 || tr.samples.size() != exp.value.size()) begin
+          check(0, $sformatf("%s pulse %0d: %0d samples, %0d lost to the host", label, n, tr.samples.size(),
+                             tr.host_lost));
+          continue;
+        end
+        if (recover_until.size() != exp.value.size()) recover_until = new[exp.value.size()];
+        foreach (exp.value[b]) begin
+          jd_gauge_in_t in = inputs[n][b];
+          bit good = in.hit && !in.faded;
+          bit partner_late = b >= gauge && !inputs[n][b-gauge].hit;
+          bit partner_faded = b >= gauge && inputs[n][b-gauge].hit && inputs[n][b-gauge].faded;
+          int y_got = hp_written[n][b];
+          int y_keep = in.hit ? y_before[n][b] : 0;
+          int value = int'(tr.samples[b]);
+
+          // Chained model
+          if (y_got != exp.hp[b] || value != exp.value[b]) begin
+            counts.errors++;
+            if (counts.errors <= 6)
+              check(0, $sformatf("%s pulse %0d bin %0d: y %0d sample %0d, chained model y %0d sample %0d", label, n,
+                                 b, y_got, value, exp.hp[b], exp.value[b]));
+          end
+          if (exp.reinit) continue;
+
+          // Bad bin
+          if (!good) begin
+            counts.own_bad++;
+            check(value == -32768 && y_got == y_keep,
+                  $sformatf("%s pulse %0d bin %0d: bad bin (hit %0d faded %0d) gave sample %0d y %0d, expected %0d and y %0d",
+                            label, n, b, in.hit, in.faded, value, y_got, -32768, y_keep));
+            continue;
+          end
+
+          // Good bin with a bad partner
+          if (partner_late || partner_faded) begin
+            if (partner_late) counts.late_partner++;
+            else counts.faded_partner++;
+            if (partner_late && in.step != 0) counts.exposed++;
+            if (partner_late) recover_until[b] = n + span;
+            check(value == -32768 && y_got == y_keep,
+                  $sformatf("%s pulse %0d bin %0d: partner bin %0d %s gave sample %0d y %0d, expected %0d and y %0d",
+                            label, n, b, b - gauge, partner_late ? "late" : "faded", value, y_got, -32768, y_keep));
+            continue;
+          end
+
+          // Pulses after a late partner
+          if (n <= recover_until[b] && value != -32768) counts.recovered++;
+        end
+      end
+      if (counts.errors > 6) check(0, $sformatf("%s: %0d bins differ from the chained model in all", label, counts.errors));
+      $display("%s: chained model, %0d bad bins, %0d good bins with a late partner (%0d with a non-zero step), %0d with a faded partner, %0d unflagged outputs within 2^k pulses after a late partner, %0d mismatches",
+               label, counts.own_bad, counts.late_partner, counts.exposed, counts.faded_partner, counts.recovered,
+               counts.errors);
+      return counts;
+    endfunction
+
     // Late bursts and faded bins against a run without the bursts, stimulus identical in both
     task test_dr2();
       jd_pulse_cfg cfg = make_cfg(8, 1, 0, 0, 4);
+      jd_pulse_cfg first, second;
       jd_gauge_pulse ref_results[];
+      jd_gauge_pulse ref_chain[];
+      jd_gauge_pulse chain[];
+      int y_before[][];
+      dr2_counts_t counts;
+      int unsigned hp_k;
+      int unsigned model_differs = 0;
       shortint ref_samples[][$];
       longint ref_r;
       int unsigned pulses = 11;
@@ -121,6 +208,18 @@
       longint ref_start;
       longint shift;
       longint unsigned codes_compared = 0, codes_differ = 0;
+      if (!$value$plusargs("hp_k=%d", hp_k)) hp_k = 0;
+      if (!$value$plusargs("pulses=%d", pulses)) pulses = 11;
+
+      // Strain rate in bypass, or y itself with the high-pass on so that an offset in the state reaches the trace
+      if (hp_k == 0) begin
+        first = make_cfg(8, 1, 0, 0, 4);
+        second = make_cfg(64, 1, 0, 2, 6);
+      end else begin
+        first = make_cfg(8, 0, hp_k, 0, 8);
+        second = make_cfg(64, 0, hp_k, 2, 8);
+      end
+      $display("dr2: k = %0d, %0d pulses", hp_k, pulses);
 
       // Tones next to the late bursts, a dead region and no per-pulse randomness
       env.synth.laser_step_rad = 0.0;
@@ -137,8 +236,10 @@
       env.adc_log_x.delete();
       env.adc_log_y.delete();
       env.record_adc = 1;
-      dr2_run("dr2 reference", pulses);
+      dr2_run("dr2 reference", first, second, pulses);
       env.record_adc = 0;
+      chain_model(ref_chain, y_before);
+      void'(check_bad_pairs("dr2 reference", ref_chain, y_before));
       ref_x = env.adc_log_x;
       ref_y = env.adc_log_y;
       ref_start = env.adc_log_start - 8 * env.cycle_r;
@@ -173,7 +274,7 @@
       env.adc_log_y.delete();
       env.record_adc = 1;
       fork
-        dr2_run("dr2 with bursts", pulses);
+        dr2_run("dr2 with bursts", first, second, pulses);
         begin
           while (env.cycle_r <= ref_r) @(posedge bus.clk);
           foreach (window_at[i]) begin
@@ -197,7 +298,18 @@
       check(codes_compared >= 64'(pulses) * 5333 * AdcLanes, "too few converter codes logged in both armings");
       check(codes_differ == 0, "the armings saw different converter codes");
 
-      // Every unflagged output equals the reference
+      // Bad pairs and the pulses after them against the chained model
+      chain_model(chain, y_before);
+      counts = check_bad_pairs("dr2 with bursts", chain, y_before);
+      check(counts.late_partner != 0, "no good bin had a late partner");
+      check(counts.faded_partner != 0, "no good bin had a faded partner");
+      check(counts.exposed != 0, "every bin with a late partner had a step of 0");
+      check(counts.recovered != 0, "no unflagged output after a late partner");
+      if (hp_k != 0)
+        check(pulses > late_pulse[1] + (1 << hp_k),
+              $sformatf("%0d pulses end within 2^%0d pulses of the last burst", pulses, hp_k));
+
+      // Every unflagged output equals the reference where the model gives both runs the same value
       check(totals.pulses == ref_results.size(), $sformatf("%0d pulses against %0d in the reference", totals.pulses,
                                                            ref_results.size()));
       for (int n = 0; n < int'(totals.pulses) && n < ref_samples.size(); n++) begin
@@ -211,6 +323,10 @@
             if (ref_samples[n][b] != -32768) flagged++;
             continue;
           end
+          if (chain[n].value[b] != ref_chain[n].value[b]) begin
+            model_differs++;
+            continue;
+          end
           compared++;
           if (got != ref_samples[n][b]) begin
             errors++;
@@ -220,8 +336,10 @@
         end
         if (errors > 4) check(0, $sformatf("pulse %0d: %0d outputs differ from the reference in all", n, errors));
       end
-      $display("dr2: %0d late bins, %0d faded bins, %0d outputs flagged only with the bursts, %0d unflagged outputs equal to the reference",
-               late_bins, fade_bins, flagged, compared);
+      $display("dr2: %0d late bins, %0d faded bins, %0d outputs flagged only with the bursts, %0d unflagged outputs equal to the reference, %0d where the model expects a change",
+               late_bins, fade_bins, flagged, compared, model_differs);
+      if (hp_k == 0) check(model_differs == 0, "the bursts changed an unflagged output with the high-pass bypassed");
+      else check(model_differs != 0, "the bursts left no change in the high-pass state");
       foreach (late_pulse[i])
         check(results[late_pulse[i]].stream_count != 0, $sformatf("latency burst %0d made no bin of pulse %0d late", i,
                                                                    late_pulse[i]));
