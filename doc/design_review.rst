@@ -25,8 +25,8 @@ The Covered by column names the tests and runs that cover each case. A run named
      - A late, stale or faded partner bin b-L gave Δ = δ(b) - 0, which entered bin b's high-pass state and was output unflagged for about 2^k pulses.
      - high
      - The delay line carries valid and faded bits. When b or b-L is bad, b outputs the invalid code and y is written back unchanged.
-     - ``top_dr2_l8``, ``top_dr2_l64`` and ``gauge_dr2`` (latency bursts with L = 8 and 64, fades)
-     - All three passed, no unflagged output differing from the run without the bursts
+     - ``top_dr2_l8``, ``top_dr2_l64`` and ``gauge_dr2`` (latency bursts with L = 8 and 64, fades), ``gauge_dr2_hp`` (the same bursts and fades with the high-pass on at k = 4)
+     - All four passed. The first three show no unflagged output differing from the run without the bursts. In ``gauge_dr2_hp`` every one of the 72 good bins with a late partner and 1,105 with a faded partner gave the invalid code and kept y0, and all 26 pulses matched the model with y carried by the model, including 1,152 unflagged outputs in the 16 pulses after a late partner
    * - DR-3
      - A persistent write error or a write stall longer than the buffer let the 4-bit tag alias after 16 failed writes, so a 17-pulse-old record was accepted.
      - high

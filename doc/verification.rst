@@ -56,6 +56,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - 10 us period with strain tones: the recovered tone against the injected one and each trace's bin-0 delay after its launch edge.
    * - ``top_dr2_l8``, ``top_dr2_l64``, ``gauge_dr2``
      - A latency burst next to a strain tone with L = 8 and 64, and faded bins: every unflagged output equals the run without the burst.
+   * - ``gauge_dr2_hp``
+     - The ``gauge_dr2`` bursts and fades with the high-pass on (k = 4, y output) over 26 pulses. A good bin with a late or faded partner gives the invalid code and writes y0 back. Every written y and sample matches the gauge model with y carried from pulse to pulse by the model instead of read from memory, through the 2^k pulses after the last burst. Where that model expects the same value in both runs, the output equals the run without the bursts.
    * - ``top_dr6``
      - Reset in mid-traffic with the partner models reset, drain then reset, an APB access in the first cycle after reset.
    * - ``top_gauge``, ``gauge``
