@@ -163,13 +163,18 @@
 
           // Good bin with a bad partner
           if (partner_late || partner_faded) begin
-            if (partner_late) counts.late_partner++;
-            else counts.faded_partner++;
+            string kind = "faded";
+            if (partner_late) begin
+              counts.late_partner++;
+              kind = "late";
+            end else begin
+              counts.faded_partner++;
+            end
             if (partner_late && in.step != 0) counts.exposed++;
             if (partner_late) recover_until[b] = n + span;
             check(value == -32768 && y_got == y_keep,
                   $sformatf("%s pulse %0d bin %0d: partner bin %0d %s gave sample %0d y %0d, expected %0d and y %0d",
-                            label, n, b, b - gauge, partner_late ? "late" : "faded", value, y_got, -32768, y_keep));
+                            label, n, b, b - gauge, kind, value, y_got, -32768, y_keep));
             continue;
           end
 
