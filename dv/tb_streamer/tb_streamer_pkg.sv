@@ -1380,7 +1380,7 @@ package tb_streamer_pkg;
       now = 0;
       reset_tracking(1);
 
-      // Hold reset from time 0 and start counting at the first clock edge
+      // Drop reset at time 0 and start counting at the first clock edge
       vif.rst_n = 0;
       @(posedge vif.clk);
       reset_dut(10, 1);
