@@ -4,7 +4,9 @@ interface tb_demod_if (
     input logic clk
 );
 
-  logic                  rst_n;
+  // Start reset high so that the bench drops it at time 0 as a falling edge. A reset held low from
+  // time 0 has no edge, and the flops keep their random initial values until the first clock edge.
+  logic                  rst_n = 1'b1;
   jd_pkg::dc_bin_t       dc;
   jd_pkg::ring_t         ring;
   jd_pkg::rec_req_t      rec_req;
