@@ -10,7 +10,7 @@ module tb_gate_reset;
   localparam real HalfPeriod = 0.9375;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   int unsigned errors = 0;
   int unsigned cycle = 0;
@@ -67,6 +67,9 @@ module tb_gate_reset;
 
   initial begin
     $display("gate reset: %0d cycles in reset, %0d after", ResetCycles, RunCycles);
+
+    // Drop reset before the first clock edge. A reset held low from time 0 has no falling edge, and the
+    // flops would stay unknown until that clock edge.
     #0.1 rst_n = 1'b0;
 
     // Hold reset and check the reset values from the first edge
