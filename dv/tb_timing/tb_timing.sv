@@ -65,7 +65,10 @@ module tb_timing;
   localparam int StepCycles = 64;
 
   logic   clk;
-  logic   rst_n;
+
+  // Start reset high so that the first reset drops it at time 0 as a falling edge. A reset held low from
+  // time 0 has no edge, and the flops keep their random initial values until the first clock edge.
+  logic   rst_n = 1'b1;
   longint cycle;
 
   `include "tb_harness.svh"
