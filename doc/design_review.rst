@@ -62,7 +62,7 @@ The Covered by column names the tests and runs that cover each case. A run named
      - medium
      - Stored samples reduced to 15 bits, state widened to 30 bits with 8 fraction bits, leak rounded to nearest, y saturated, k from 4 to 16.
      - ``dr8_k10`` and ``dr8_k16`` (impulse and 2,000 quiet pulses, SciPy lfilter cross-check). The full 10^4 pulses run by name as ``make run-dr8_k10_long`` and ``make run-dr8_k16_long``, outside ``make test``.
-     - ``dr8_k10`` and ``dr8_k16`` passed, 0 values outside the dead band. Long runs: by name, see Measured results.
+     - ``dr8_k10`` and ``dr8_k16`` passed, 0 values outside the dead band. The runs of 10^4 pulses, by name, passed with 0 values outside (largest distance 511.97 of 512 LSB at k = 10 and 4,637 of 32,768 at k = 16).
    * - DR-9
      - The formal property "written exactly once" failed within a few bursts because full buffers drop write bursts.
      - medium
