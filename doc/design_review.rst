@@ -80,7 +80,7 @@ The Covered by column names the tests and runs that cover each case. A run named
      - medium
      - The target is measured in the servo testbench at a 1 ms interval, lock within 30 intervals is checked at the top level at 1 ms, and the 1 s interval is not simulated.
      - ``make run-servo_lock_max``, ``run-servo_lock_min``, ``run-servo_lock_s33`` and ``run-servo_lock_s34`` (230 intervals at 1 ms, ±2 ppm and random walk, by name), ``servo_lock_short_max`` and ``servo_lock_short_min`` in ``make test``, and ``servo_top_lock`` at the top level. The CI time is in the README.
-     - ``servo_lock_short_max``, ``servo_lock_short_min`` and ``servo_top_lock`` passed, each locked after 9.00 intervals. Runs of 230 intervals: by name, see Measured results, which give figures for ``servo_lock_max`` and ``servo_lock_min`` only.
+     - ``servo_lock_short_max``, ``servo_lock_short_min`` and ``servo_top_lock`` passed, each locked after 9.00 intervals. The runs of 200 intervals after lock, by name, passed: ``servo_lock_max`` and ``servo_lock_min`` locked after 9.00 intervals with 74.3 / 234.7 ps and 72.2 / 148.7 ps RMS / peak, and ``top_servo_lock_max_long`` and ``top_servo_lock_min_long`` after 9.00 intervals with 74.2 / 167.6 ps and 71.7 / 168.3 ps. ``servo_lock_s33`` and ``servo_lock_s34`` were not run for this release.
    * - DR-12
      - A write-stall run longer than about 190 cycles filled a 2 KB write buffer and dropped bursts at ordinary refresh lengths.
      - medium
