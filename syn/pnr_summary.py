@@ -45,6 +45,16 @@ def read_slacks(path):
     return slacks
 
 
+def read_version(path):
+    """Commit of the layout's source, marked when the tree had local changes"""
+    if not path.is_file():
+        return "not written"
+    lines = path.read_text().splitlines()
+    if not lines or not re.fullmatch(r"[0-9a-f]{40}", lines[0]):
+        raise ReportError(f"{path.name} has no commit line")
+    return lines[0][:7] + ("+changes" if any(line.strip() for line in lines[1:]) else "")
+
+
 def summarize(build, unit):
     base = build / unit
     logs = base / "logs/asap7" / unit / "base"
@@ -62,10 +72,11 @@ def summarize(build, unit):
     cells, macros = read_json(logs / "6_report.json", ["finish__design__instance__count",
                                                         "finish__design__instance__count__macros"])
     slacks = read_slacks(reports / "jd_timing_finish.txt")
+    source = read_version(base / "source_version.txt")
     met = drc == 0 and all(value >= 0 for value in slacks.values())
     return [unit, "yes", str(drc)] + [f"{slacks[key]:.1f}" for key in
                                       ("WC setup", "WC hold", "BC setup", "BC hold")] \
-        + [str(cells), str(macros), "met" if met else "MISS"]
+        + [str(cells), str(macros), "met" if met else "MISS", source]
 
 
 def main():
@@ -75,7 +86,7 @@ def main():
     build = Path(sys.argv[1])
     units = sys.argv[2:] or UNITS
     header = ["unit", "routed", "DRC", "WC setup", "WC hold", "BC setup", "BC hold", "cells", "macros",
-              "result"]
+              "result", "source"]
     rows = [header]
     failed = 0
     for unit in units:
@@ -86,7 +97,7 @@ def main():
             failed += 1
     for row in rows:
         print("  ".join(f"{cell:>10}" if index else f"{cell:<22}" for index, cell in enumerate(row)))
-    missed = sum(1 for row in rows[1:] if row[-1] == "MISS")
+    missed = sum(1 for row in rows[1:] if row[-2] == "MISS")
     print(f"pnr summary: {len(units) - failed - missed} met, {missed} missed, {failed} without a result")
     return 1 if failed or missed else 0
 

@@ -23,7 +23,7 @@ Command                                     Result
 
 ``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing.
 
-``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
+``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. The last column gives the commit that the layout was started from, with ``+changes`` when the tree had local changes, as ``source_version.txt`` in the design's build folder records it. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
 
 Layout takes far longer than synthesis. The phase demodulator (40,715 cells) needed 1.0 GB in placement and more than 12 GB in detailed routing, so you should run only one layout at a time on a shared machine.
 
@@ -62,7 +62,7 @@ Every finished layout in the layout table below was made before this rule, with 
 Reduced layouts
 ---------------
 
-Two units are past 40,000 cells after synthesis: the downconverter (192,505 cells in the whole-design run of the released RTL) and the phase demodulator (41,975). A finished layout adds 25 to 35 % to the synthesized count for buffers and tap cells. Both are therefore laid out in parts of under about 35,000 synthesized cells, with the same configuration and constraint file as every other unit. Each part has a name of its own, which you give to ``JD_DESIGN``. For a reduced layout, ``syn/config.mk`` maps the name to its module and to the module parameters that synthesis applies (``VERILOG_TOP_PARAMS``). The parameter defaults give the full-size RTL, so the design itself is unchanged.
+Two units are past 40,000 cells after synthesis: the downconverter (192,505 cells in the whole-design run of the released RTL) and the phase demodulator (41,975). A finished layout adds 25 to 35 % to the synthesized count for buffers and tap cells. Both are therefore laid out in parts of under about 35,000 synthesized cells, with the same configuration and constraint file as every other unit. Each part has a name of its own, which you give to ``JD_DESIGN``. For a reduced layout, ``syn/config.mk`` maps the name to its module and to the module parameters that synthesis applies (``VERILOG_TOP_PARAMS``). The parameter defaults give the full-size RTL, so the design itself is unchanged. At the defaults, Yosys's equivalence checker showed the phase demodulator equal to its RTL from before the ``Stages`` parameter was added. The same check of the matched filter against its RTL from before ``Taps`` was stopped undecided after about 50 minutes with 289,375 of 294,222 points proven, so its default configuration rests on the sample-path and top-level runs, which pass.
 
 =========================  ==============  ==========  ===================================================
 Layout (``JD_DESIGN``)     Module          Parameters  Part of the unit
