@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The cases R4-1 to R4-13 came from the servo, sample-path, formal and coverage work that followed, and R4-5 replaces the rule of R3-2.
 
-The Covered by column names the tests and runs that cover each case. A run named there is a ``make test`` run unless another target is given, and a task in parentheses after ``make formal`` is one of its proof tasks. The last column gives their result on the RTL of this release. Passed means that the run was seen to pass on this release, in ``make test`` or by ``make run-NAME``, and that the proof task passed in ``make formal``. A reach or sanity task passes when it fails as it must. The long runs that are started by name, outside ``make test``, and the synthesis and layout rows are not run again for this table. Their figures are in the Measured results section of the README, each with the make target that measured it.
+The Covered by column names the tests and runs that cover each case. A run named there is a ``make test`` run unless another target is given, and a task in parentheses after ``make formal`` is one of its proof tasks. The last column gives their result on the RTL of this release. Passed means that the run was seen to pass on this release, in ``make test`` or by ``make run-NAME``, and that the proof task passed in ``make formal``. A reach or sanity task passes when it fails as it must. The long runs that are started by name, outside ``make test``, give their result where they were run on this release. The synthesis and layout rows were not run again for this table, and their figures are in the Results of release 1.0 section of the README, each with the make target that measured it.
 
 .. list-table::
    :header-rows: 1
@@ -55,8 +55,8 @@ The Covered by column names the tests and runs that cover each case. A run named
      - The countdown and the time base needed a 51 to 62-bit compare and add in a one-cycle recurrence, and a step chained four carry chains.
      - medium
      - Fraction and integer parts held apart with a registered carry, decisions one cycle ahead, steps precomputed and loaded at a known cycle.
-     - ``make synth`` of ``jd_time_base`` and ``jd_pulse_scheduler`` (slow-corner setup slack after synthesis, in the physical design section)
-     - Not run for this table. Measured results give +215.2 ps WC setup slack for the whole design after ``make synth``, and +76.2 ps (time base) and +42.7 ps (scheduler) after ``make pnr`` of each alone.
+     - ``make synth`` of ``jd_time_base`` and ``jd_pulse_scheduler`` (slow-corner setup slack after synthesis and after layout, in the Synthesis and layout section)
+     - Not run for this table. The Synthesis and layout section gives the WC setup slack of the whole design after ``make synth`` and of each unit after ``make pnr``.
    * - DR-8
      - A 24-bit high-pass state at k = 10 stuck at 511 LSB when the fiber went quiet.
      - medium
@@ -188,7 +188,7 @@ The Covered by column names the tests and runs that cover each case. A run named
      - medium
      - These writes are refused with PSLVERR and their reasons are kept in WRITE_REFUSAL. A whole-second step is taken under a running loop and leaves its lock and DAC word alone.
      - ``loop_write_rules``, ``loop_whole_step``, ``servo_whole_second``, ``regs_unit`` (the refusals and WRITE_REFUSAL), ``regs_top`` (the register's place and reset value only)
-     - All four passed
+     - All five passed
    * - R4-4
      - A reference timestamp that arrived in the cycle of an interval end stopped the simulation on the servo's own step assertion.
      - low

@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block has one transaction-level reference model in real arithmetic, written from the interface specification by engineers who did not read the RTL. Its scoreboard compares every trace, header and trailer at the top level. The phase demodulator, the state streamer and the PPS servo with the time base also have testbenches of their own, because their corner cases are hard to reach from the ports or need long runs. Everything else is verified at the top level. Every test is self-checking, runs on a fixed seed from a random initial state (``+verilator+rand+reset+2``) with assertions enabled, and ends with ``TEST PASSED`` or ``TEST FAILED``. ``make test`` runs them all and prints one line per run and a closing count. Every bench starts with its reset high and drops it before the first clock edge. A reset that is low from time 0 has no falling edge, so Verilator would keep the random initial state of the flops until that clock edge, where the assertions see it.
+The block has one transaction-level reference model in real arithmetic, written from the interface specification by engineers who did not read the RTL. Its scoreboard compares every trace, header and trailer at the top level. The phase demodulator, the state streamer, the control unit and the PPS servo with the time base also have testbenches of their own, because their corner cases are hard to reach from the ports or need long runs. Everything else is tested at the top level. Every test is self-checking, runs on a fixed seed from a random initial state (``+verilator+rand+reset+2``) with assertions enabled, and ends with ``TEST PASSED`` or ``TEST FAILED``. ``make test`` runs them all and prints one line per run and a closing count. Every bench starts with its reset high and drops it before the first clock edge. A reset that is low from time 0 has no falling edge, so Verilator would keep the random initial state of the flops until that clock edge, where the assertions see it.
 
 Testbenches
 -----------

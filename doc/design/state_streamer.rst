@@ -225,12 +225,12 @@ Cells                       37,529
 Area                        14,154 um^2, of which 688 um^2 is the map's macro
 ==========================  =======================================================
 
-The fast-corner hold misses are on flop-to-macro paths that hold repair after placement is expected to fix. Layout (``make pnr``) has not been run on the unit, so that is not yet shown. The map in flops gave 59,969 cells and 16,827 um^2 in the same flow, so moving it into the macro removed about 22,400 cells.
+The fast-corner hold misses are on flop-to-macro paths, which the layout's hold repair fixes. The layout of the released RTL met hold at both corners, as the layout table of the Synthesis and layout section gives. The map in flops gave 59,969 cells and 16,827 um^2 in the same flow, so moving it into the macro removed about 22,400 cells.
 
 Assertions
 ----------
 
-Every property except a_reset_quiet is a clocked assertion of one expression over the design's registers and a few auxiliary registers, so a formal harness can reuse it. a_reset_quiet needs two cycles of reset in its antecedent, because the registers take their reset value at the first clock edge when reset starts low in simulation. The submodules define their properties through a local macro, the top states a_read_after_write directly, and all of them are left out when ``SYNTHESIS`` is defined.
+Every property except a_reset_quiet is a clocked assertion of one expression over the design's registers and a few auxiliary registers, so a formal harness can reuse it. a_reset_quiet looks at two cycles of reset, so that it also holds when reset is low from time 0 and the registers take their reset value only at the first clock edge. The submodules define their properties through a local macro, the top states a_read_after_write directly, and all of them are left out when ``SYNTHESIS`` is defined.
 
 ======================================  ==================================================================
 Property                                Checks

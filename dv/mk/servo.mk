@@ -5,7 +5,7 @@ servo_TOP := tb_servo
 
 $(call test_run,servo_plant,servo,+test=plant +seed=21 +offset=max +ref_interval=100000 +max_cycles=2000000)
 
-# Lock and time error at 1 ms over 200 intervals after lock (about 1.2e8 cycles each, about half an hour):
+# Lock and time error at 1 ms over 200 intervals after lock (about 1.2e8 cycles, about 5 minutes each):
 # run by name, with a longer wall-clock limit
 $(call named_run,servo_lock_max,servo,+test=lock +seed=31 +offset=max +max_cycles=130000000)
 servo_lock_max_TIMEOUT := 5400
