@@ -130,11 +130,12 @@ $(BUILD)/runs/%.result:
 endif
 
 # Runs by name: make run-NAME, or make -j run-NAME run-OTHER. Keep each result, which make would
-# otherwise delete as an intermediate file.
+# otherwise delete as an intermediate file, and fail the goal of a failed run.
 $(foreach run,$(patsubst run-%,%,$(filter run-%,$(GOALS))),$(if $($(run)_BUILD),,$(error no run named $(run))))
 .PRECIOUS: $(BUILD)/runs/%.result
 run-%: $(BUILD)/runs/%.result
 	@cat $<
+	@grep -qxE 'PASS|XFAIL|XPASS' $<
 
 # Merge the coverage data of the last make test and report lines, branches and cover points
 coverage: $(WITH_TEST)
