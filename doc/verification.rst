@@ -47,7 +47,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``top_e2e``
      - Pulses of a few thousand bins from ADC samples through the AXI memory to the trace stream with the free-running time base: every sample, header field, trailer count, written record, launch edge and PPS edge against the reference model.
    * - ``top_phase``
-     - Phase steps against float64 on the same ADC samples, bins above the fading threshold, with the NumPy check ``check_phase.py`` on the exported stimulus. It prints the RMS and peak error against the 1 mrad and 4 mrad targets.
+     - Phase steps against float64 on the same ADC samples, bins above the fading threshold, with the NumPy and SciPy check ``check_phase.py`` on the exported stimulus. It prints the RMS and peak error against the 1 mrad and 4 mrad targets.
    * - ``top_throughput``
      - Four full 131,072-bin pulses after the reinitialized first pulse, read latency uniform from 200 ns to 1.5 us, write channel stalled on 30 % of cycles: zero streamer-invalidated bins in every trailer.
    * - ``top_throughput_ideal``
@@ -192,6 +192,14 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - A memory profile drawn at every pulse boundary, with latency bursts beyond the specified latency and beyond the prefetch look-ahead and read and write error responses: every trace scoreboarded with each bin's streamer status taken from the written records, and CNT_RERR and CNT_BERR against the memory's error responses.
    * - ``top_random_pps``
      - A drawn list of reference faults (missing, doubled, glitched, early or late outside the window, loss and return) with random gaps while the servo is locked at 100 us, on the closed-loop timing plant of the lock runs. Every servo counter must rise by the count that the fault list gives, and the counters after each fault and every DAC frame must match the servo model. The testbench passes the plant's pulses through the glitch filter of the specification to feed the model, and fails on a pulse that starts in the front end's dead time, which it does not model.
+   * - ``top_random_pps_s65``
+     - ``top_random_pps`` on seed 65.
+   * - ``cov_arm_selection``
+     - An ARM of a set whose selection reaches past the window: refused with only the selection bit in the ARM reason, IRQ ARM_REFUSED set and the scheduler not armed. A good set is then armed and its pulses are checked against the model.
+   * - ``cov_nco``
+     - An NCO increment of 0x3010_0000 applied from pulse 2, whose phase steps through every entry of the sine table, with every trace, record and counter checked against the model.
+   * - ``cov_modes_phase``, ``cov_modes_rate``, ``cov_modes_raw``
+     - One output mode each, with a new set applied at every pulse boundary that steps through gauge lengths 1, 5, 100 and 256, every averaging length, high-pass settings and six selections (including one bin, a partial beat, a stride of 9 and a selection ending on the last bin), with every trace, record and counter checked against the model.
 
 Constrained-random classes
 --------------------------
@@ -214,12 +222,6 @@ The random runs draw their stimulus from classes with ``rand`` fields and constr
      - Three or four reference faults with their gaps in intervals: missing edges, at most one loss of LOSS_COUNT to LOSS_COUNT + 2 edges and the return, a doubled edge inside the acceptance window, a glitch shorter than GLITCH_MIN, an edge early or late outside the window.
    * - ``jd_rand_scene``, ``jd_rand_tone``
      - One to four strain tones with bin, amplitude, frequency and phase, the share of a common polarized scatterer with its angle and phase, and the scatterer density.
-   * - ``cov_arm_selection``
-     - An ARM of a set whose selection reaches past the window: refused with only the selection bit in the ARM reason, IRQ ARM_REFUSED set and the scheduler not armed. A good set is then armed and its pulses are checked against the model.
-   * - ``cov_nco``
-     - An NCO increment of 0x3010_0000 applied from pulse 2, whose phase steps through every entry of the sine table, with every trace, record and counter checked against the model.
-   * - ``cov_modes_phase``, ``cov_modes_rate``, ``cov_modes_raw``
-     - One output mode each, with a new set applied at every pulse boundary that steps through gauge lengths 1, 5, 100 and 256, every averaging length, high-pass settings and six selections (including one bin, a partial beat, a stride of 9 and a selection ending on the last bin), with every trace, record and counter checked against the model.
 
 Coverage
 --------

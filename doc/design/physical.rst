@@ -21,7 +21,7 @@ Command                                     Result
 ``make gate-e2e``                           Test ``top_e2e`` on the bench that ``make gate-smoke`` built
 ==========================================  ===============================================================
 
-``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing.
+``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing. Note that the timing steps print STA-1111 warnings, because the slow and fast ASAP7 libraries group the timing arcs of the XOR and XNOR cells differently, and STA-1140 warnings, because both corners read the fakeram libraries. In the routed capture unit, ``report_dcalc`` on one XOR2 and one XNOR2 instance showed their BC delays taken from the fast library's tables.
 
 ``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. The last column gives the commit that the layout was started from, with ``+changes`` when the tree had local changes, as ``source_version.txt`` in the design's build folder records it. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
 
@@ -157,14 +157,14 @@ The flow now writes the commit it was started from, with any local changes, to `
 Layout                     RTL           Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result
 =========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========
 jd_adc_capture (1)         earlier       yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met
-jd_adc_capture (2)         released                                                                         pending
+jd_adc_capture (2)         released      yes     0    +305.3    +58.9    +839.7    +24.1    11,565  0       met
 jd_dc_mixer                released      yes     0    +400.3    +60.7    +921.7    +26.4    22,794  0       met
 jd_dc_hb1                  released      yes     0    +271.7    +55.0    +894.2    +22.9    15,029  0       met
 jd_dc_hb2                  released      yes     0    +33.2     +53.3    +751.6    +21.7    23,541  0       met
 jd_dc_mf_8taps             released                                                                         pending
 jd_phase_demod_1stage      released      yes     0    +339.8    +50.2    +1,091.9  +19.8    34,937  0       met
 jd_state_streamer (1)      same logic    no                                                         4       stopped
-jd_state_streamer (2)      released                                                                         pending
+jd_state_streamer (2)      released      yes     0    +286.0    +52.1    +794.6    +22.0    44,892  4       met
 jd_gauge_filter (1)        not recorded  yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed
 jd_gauge_filter (2)        released      yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met
 jd_trace_packer            same logic    yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met
