@@ -21,7 +21,7 @@ Command                                     Result
 ``make gate-e2e``                           Test ``top_e2e`` on the bench that ``make gate-smoke`` built
 ==========================================  ===============================================================
 
-``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing. Note that the timing steps print STA-1111 warnings, because the slow and fast ASAP7 libraries group the timing arcs of the XOR and XNOR cells differently, and STA-1140 warnings, because both corners read the fakeram libraries. In the routed capture unit, ``report_dcalc`` on one XOR2 and one XNOR2 instance showed their BC delays taken from the fast library's tables.
+``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing. The timing steps print STA-1140 warnings, because both corners read the fakeram libraries, and STA-1111 warnings, which the Checks not run section explains.
 
 ``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. The last column gives the commit that the layout was started from, with ``+changes`` when the tree had local changes, as ``source_version.txt`` in the design's build folder records it. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
 
@@ -57,7 +57,7 @@ The maximum delays count from the clock port. The minimum input delay counts fro
 
 ``rst_ni`` is a false path from the port. At the top level it is released through the reset synchronizer, and the release is timed from the synchronizer's flip-flops as recovery and removal. Before placement the reset net is not buffered, so the synthesis report leaves recovery and removal out and times data pins only. The layout report includes them.
 
-Every finished layout in the layout table below was made before this rule, with the minimum input delay counted from the clock port. That is stricter for hold at the inputs and leaves every other check as it is, so their results also hold under the current constraints. Their flow added hold buffers on the inputs to cover the clock insertion delay (about 225 ps at BC in the phase demodulator), most of which the full design would not need. The pending layouts of the table use the current rule.
+Most layouts in the layout table below were made before this rule, with the minimum input delay counted from the clock port, and the table's notes name the layouts that use the current rule. The earlier rule is stricter for hold at the inputs and leaves every other check as it is, so the results of those layouts also hold under the current constraints. Their flow added hold buffers on the inputs to cover the clock insertion delay (about 225 ps at BC in the phase demodulator), most of which the full design would not need.
 
 Reduced layouts
 ---------------
@@ -106,7 +106,7 @@ Synthesis of the whole design
 
 ``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken on the synthesized netlist with an ideal clock and without wire parasitics, so it is an early figure and not a sign-off result. Slacks are in picoseconds, and a negative slack fails.
 
-The run of ``make synth`` on the released RTL took 20 min 25 s on two threads beside ``make test`` and a paused layout. It has 386,844 cells, including 7 macros.
+The run of ``make synth`` on the release, with the constraints described above, took 22 min 39 s on two threads beside a layout, at a peak of 2.0 GB. It has 386,844 cells, including 7 macros. An earlier run of the same RTL under the earlier input hold rule gave the same cell count and slacks.
 
 =========  ===========  ===================
 Check      Worst slack  Failing endpoints
@@ -140,54 +140,58 @@ The downconverter's cells split into the matched filter (135,418), the mixer wit
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
 
-Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four or six threads, and the figures come from ``make pnr-summary``. Slacks are in picoseconds, with propagated clocks and extracted parasitics. A number in parentheses tells two attempts at one unit apart, and the RTL column gives the version that each layout was made from.
+Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four or six threads. Slacks are in picoseconds, with propagated clocks and extracted parasitics. A number in parentheses tells the layouts of one unit apart, and the RTL column gives the version that each layout was made from.
 
 ============  ==============================================================================================
 RTL           Meaning
 ============  ==============================================================================================
-released      The unit's files, with the packages and wrappers it uses, are those of the released RTL
-same logic    The files differ from the released RTL only in text that does not reach the unit's netlist
+release       The unit's files, with the packages and wrappers it uses, are those of the release
+same logic    The files differ from the release only in text that does not reach the unit's netlist
 earlier       The unit's logic has changed since the layout
 not recorded  The version was not kept
 ============  ==============================================================================================
 
-The flow now writes the commit it was started from, with any local changes, to ``source_version.txt`` in each design's build folder. The earlier layouts predate this, so their RTL column was found by comparing each unit's files between the version they were started from and the released RTL. Rows marked pending are layouts of the released RTL that had not finished when this document was written.
+The flow writes the commit it was started from, with any local changes, to ``source_version.txt`` in each design's build folder, and ``make pnr-summary`` prints it. The rows marked "printed" in the last column were printed by ``make pnr-summary`` from the build folders of the release's layouts, each started from a commit with the release's RTL. The build folders of the other layouts were not kept, so their rows were read from the flow's reports when each layout finished, and ``make pnr-summary`` cannot print them again. For the layouts that predate ``source_version.txt``, the RTL column was found by comparing each unit's files between the version they were started from and the release.
 
-=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========
-Layout                     RTL           Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result
-=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========
-jd_adc_capture (1)         earlier       yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met
-jd_adc_capture (2)         released      yes     0    +305.3    +58.9    +839.7    +24.1    11,565  0       met
-jd_dc_mixer                released      yes     0    +400.3    +60.7    +921.7    +26.4    22,794  0       met
-jd_dc_hb1                  released      yes     0    +271.7    +55.0    +894.2    +22.9    15,029  0       met
-jd_dc_hb2                  released      yes     0    +33.2     +53.3    +751.6    +21.7    23,541  0       met
-jd_dc_mf_8taps             released                                                                         pending
-jd_phase_demod_1stage      released      yes     0    +339.8    +50.2    +1,091.9  +19.8    34,937  0       met
-jd_state_streamer (1)      same logic    no                                                         4       stopped
-jd_state_streamer (2)      released      yes     0    +286.0    +52.1    +794.6    +22.0    44,892  4       met
-jd_gauge_filter (1)        not recorded  yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed
-jd_gauge_filter (2)        released      yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met
-jd_trace_packer            same logic    yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met
-jd_time_base (1)           earlier       yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met
-jd_time_base (2)           released      yes     0    +76.2     +51.7    +834.4    +25.7    22,132  0       met
-jd_pps_servo               released      yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met
-jd_pulse_scheduler         released      yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met
-jd_control                 released      yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met
-=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========
+=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========  ========
+Layout                     RTL           Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result    Summary
+=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========  ========
+jd_adc_capture (1)         earlier       yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met       not kept
+jd_adc_capture (2)         release       yes     0    +305.3    +58.9    +839.7    +24.1    11,565  0       met       printed
+jd_dc_mixer                release       yes     0    +400.3    +60.7    +921.7    +26.4    22,794  0       met       not kept
+jd_dc_hb1                  release       yes     0    +271.7    +55.0    +894.2    +22.9    15,029  0       met       not kept
+jd_dc_hb2                  release       yes     0    +33.2     +53.3    +751.6    +21.7    23,541  0       met       not kept
+jd_dc_mf_8taps (1)         release       yes     0    +615.2    +40.1    +940.5    -0.7     37,047  1       missed    printed
+jd_dc_mf_8taps (2)         release       yes     0    +617.5    +65.2    +941.5    +10.3    37,252  1       met       printed
+jd_phase_demod_1stage      release       yes     0    +339.8    +50.2    +1,091.9  +19.8    34,937  0       met       not kept
+jd_state_streamer (1)      same logic    no                                                         4       stopped   not kept
+jd_state_streamer (2)      release       yes     0    +286.0    +52.1    +794.6    +22.0    44,892  4       met       not kept
+jd_gauge_filter (1)        not recorded  yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed    not kept
+jd_gauge_filter (2)        release       yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met       not kept
+jd_trace_packer (1)        same logic    yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met       not kept
+jd_trace_packer (2)        release       yes     0    +304.0    +81.3    +847.9    +19.9    12,499  1       met       printed
+jd_time_base (1)           earlier       yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met       not kept
+jd_time_base (2)           release       yes     0    +76.2     +51.7    +834.4    +25.7    22,132  0       met       not kept
+jd_pps_servo               release       yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met       not kept
+jd_pulse_scheduler         release       yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met       not kept
+jd_control                 release       yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met       not kept
+=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========  ========
 
-Apart from the three pending rows, every unit and reduced layout has a layout of the released RTL, or of the same logic, that met every check. The matched filter at 8 taps and the state streamer have no finished layout yet, and the capture unit has a layout of its earlier RTL only.
+Every unit and reduced layout has a layout of the release that met every check, with every net routed and no DRC violation. The gauge filter and the matched filter at 8 taps missed hold at BC by a few picoseconds at their first attempt and met at their second, with a wider hold margin. The state streamer's first attempt stopped in clock tree synthesis, and its second met every check.
 
-The mixer, both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the released RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too.
+Capture (2), the state streamer (2), both matched filter layouts and the trace packer (2) count the minimum input delay from a flip-flop clock pin, as the Constraints section describes. The other layouts were made with the stricter rule before it. The mixer, both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the release's RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too. On six threads with no other job, capture (2) took 13 min 50 s at a peak of 4.8 GB, and the trace packer (2) 22 min 20 s at 6.5 GB, of which 12 min was detailed routing. Neither needed a hold buffer after the clock tree.
 
-The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow now repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
+The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow therefore repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
 
-The trace packer layout is of the RTL before this release's area changes. The packer's own file is the same in the released RTL. The RAM wrapper has since gained a branch that keeps shapes without a macro in flip-flops, which the packer's ``fakeram7_256x256`` shape does not select, and the shared package has gained a servo type that the packer does not use. The packer and the first capture layout were made before the hold margin was set.
+The matched filter at 8 taps missed in the same way at its first attempt, with the 20 ps margin. Four data pins of its coefficient memory failed hold at BC by up to 0.7 ps (1.6 ps in all), on paths from the store register (``store_data_q``) through two hold buffers to ``wd_in``, with the memory's clock 26 ps later than the register's. The repair after global routing had raised 71 endpoints to the margin with 144 buffers, so the routed wires came out about 21 ps faster than the estimate on these paths. Every other check was met, with 0 DRC violations and 37,047 cells. The run took about 42 min, not counting 23 min in which it was paused, at a peak of 11.9 GB in detailed routing. The second attempt repairs hold to a margin of 35 ps, which ``syn/config.mk`` sets for this layout alone. It inserted 194 hold buffers after the clock tree and 161 after global routing, and met every check with 10.3 ps of hold slack left at BC. It took 42 min 35 s at a peak of 11.9 GB, of which 22 min was detailed routing.
 
-The trace packer layout took 2 h 18 min in all, of which 23 min was global routing and 87 min detailed routing, at a peak of 6.3 GB. The router started with 2,461 violations and cleared them in four passes. The flow inserted 1,518 hold buffers after the clock tree and then found no hold violation with global-route parasitics. The corner report of the clock tree stage, which estimates parasitics from placement, still showed hold failing by up to 10.6 ps at WC on five flip-flops fed from the ``gf_i`` input port. These paths pass in the routed layout. A unit laid out alone has a clock insertion delay (261 ps at WC here) far above its 93.75 ps minimum input delay, so its input paths need such buffers, and the full design would need fewer. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
+The state streamer's first attempt stopped in clock tree synthesis. Its RTL differs from the release only in assertions, which synthesis leaves out. After the clock tree, the flow's hold repair found 4,779 endpoints failing hold, by up to 433.8 ps and 358.8 ns in all. It inserted 8,380 hold buffers, the most that the resizer allows, and stopped with 268.7 ps still missing on ``u_read/req_q[0]``, a register fed from an input port. The streamer's clock tree has 7,133 register sinks in six levels and its four macros on a separate branch, so its insertion delay, at the slow corner in particular, is far above the 93.75 ps minimum input delay of the port budgets. In the whole design these inputs come from registers of other units on the same clock tree, so most of the failures are an artefact of laying the unit out alone. Because the flow writes no database when the repair fails, the clock tree step was run again on a copy with the repair skipped (``SKIP_CTS_REPAIR_TIMING=1``) and timed with placement parasitics. The clock reaches the registers after 527 ps at WC and 380 ps at BC, of which 163 ps and 129 ps are the root buffer and 147 ps and 117 ps one leaf buffer. Before any repair, 2,600 endpoints fail hold at WC, every one fed from an input port, and 4,097 at BC, 3,251 of them from input ports and 846 from registers.
 
-The first capture layout is of the RTL before the capture unit announced the latest launch's ring index outside a window, refused launches included, so that a refused launch loads its NCO increment. That change is in the logic, so the unit is laid out again on the released RTL as ``jd_adc_capture`` (2). The first layout took 28 min in all, of which 17 min was detailed routing, at a peak of 4.3 GB. The flow inserted 237 hold buffers after the clock tree. The router cleared its 1,625 first-pass violations in six passes. The core is 3,376 µm² at 42 % utilization.
+The second attempt counts the minimum input delay from a flip-flop clock pin of the unit, so the clock latency inside the unit is part of the input hold budget. It met every check. The flow inserted 2,174 hold buffers after the clock tree and 825 after global routing, and the layout took 1 h 42 min on six threads, at a peak of 16.9 GB in detailed routing.
 
-The state streamer's first attempt stopped in clock tree synthesis. Its RTL differs from the released RTL only in assertions, which synthesis leaves out. After the clock tree, the flow's hold repair found 4,779 endpoints failing hold, by up to 433.8 ps and 358.8 ns in all. It inserted 8,380 hold buffers, the most that the resizer allows, and stopped with 268.7 ps still missing on ``u_read/req_q[0]``, a register fed from an input port. The streamer's clock tree has 7,133 register sinks in six levels and its four macros on a separate branch, so its insertion delay, at the slow corner in particular, is far above the 93.75 ps minimum input delay of the port budgets. In the whole design these inputs come from registers of other units on the same clock tree, so most of the failures are an artefact of laying the unit out alone. Because the flow writes no database when the repair fails, the clock tree step was run again on a copy with the repair skipped (``SKIP_CTS_REPAIR_TIMING=1``) and timed with placement parasitics. The clock reaches the registers after 527 ps at WC and 380 ps at BC, of which 163 ps and 129 ps are the root buffer and 147 ps and 117 ps one leaf buffer. Before any repair, 2,600 endpoints fail hold at WC, every one fed from an input port, and 4,097 at BC, 3,251 of them from input ports and 846 from registers. The second attempt counts the minimum input delay from a flip-flop clock pin of the unit, as the Constraints section describes, so the clock latency inside the unit is part of the input hold budget.
+The first trace packer layout is of the RTL before this release's area changes, made before the hold margin was set. The packer's own file is the same in the release. The RAM wrapper has since gained a branch that keeps shapes without a macro in flip-flops, which the packer's ``fakeram7_256x256`` shape does not select, and the shared package has gained a servo type that the packer does not use. That layout took 2 h 18 min in all beside other jobs, of which 87 min was detailed routing, at a peak of 6.3 GB, and the flow inserted 1,518 hold buffers after the clock tree. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
+
+The first capture layout is of the RTL before the capture unit announced the latest launch's ring index outside a window, refused launches included, so that a refused launch loads its NCO increment. It took 28 min in all at a peak of 4.3 GB, and the flow inserted 237 hold buffers after the clock tree. Its core is 3,376 µm² at 42 % utilization.
 
 Synthesis of the reduced layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -228,14 +232,14 @@ Target               Netlist                              Result
 ``make gate-reset``  Second whole-design synthesis        Passed, 0 errors in 20 + 400 cycles
 ``make gate-smoke``  Second whole-design synthesis        Passed, 72 cell types equal to the PDK models, ``top_smoke`` passed
 ``make gate-e2e``    Second whole-design synthesis        Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
-``make gate-reset``  Released RTL                         Passed, 0 errors in 20 + 400 cycles
-``make gate-smoke``  Released RTL                         Passed, 67 cell types equal to the PDK models, ``top_smoke`` passed
-``make gate-e2e``    Released RTL                         Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
+``make gate-reset``  Release                              Passed, 0 errors in 20 + 400 cycles
+``make gate-smoke``  Release                              Passed, 67 cell types equal to the PDK models, ``top_smoke`` passed
+``make gate-e2e``    Release                              Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
 ===================  ===================================  ==============================================================
 
-``make gate-smoke JOBS=2`` took 16 min 12 s at a peak of 6.4 GB, on a machine that was also running a layout and other builds at a load average of 12 to 16. Yosys took 2 min 33 s (4.0 GB), the cell comparison 16 s, Verilator 7 min 1 s (6.2 GB) and the C++ compile 6 min 21 s. ``top_smoke`` itself is short. It resets the block and runs 37 cycles of register accesses. It checks the ID, version and status registers after reset, an interrupt enable written and read back, and PSLVERR on a write to a read-only register, with the memory checker, scoreboard and stream parser at zero errors, but it sends no pulse through the sample path.
+The release rows were run on the netlist of the release's ``make synth`` with the release's testbenches. ``make gate-reset`` took 3 min 33 s and ``make gate-smoke JOBS=2`` 16 min 49 s at a peak of 6.3 GB, beside a layout. In an earlier run of the same steps, Yosys took 2 min 33 s (4.0 GB), the cell comparison 16 s, Verilator 7 min 1 s (6.2 GB) and the C++ compile 6 min 21 s. ``top_smoke`` itself is short. It resets the block and runs 37 cycles of register accesses. It checks the ID, version and status registers after reset, an interrupt enable written and read back, and PSLVERR on a write to a read-only register, with the memory checker, scoreboard and stream parser at zero errors, but it sends no pulse through the sample path.
 
-``top_e2e`` carries six pulses of 2,048 bins from the ADC samples through the memory to the trace stream. ``make gate-e2e`` took 4 min 11 s at 43 MB, and the trace summary and phase-step errors (RMS 0.1754 mrad, peak 1.3104 mrad) are those of the RTL run of ``make test``.
+``top_e2e`` carries six pulses of 2,048 bins from the ADC samples through the memory to the trace stream. ``make gate-e2e`` took 5 min 11 s, and the trace summary and phase-step errors (RMS 0.1754 mrad, peak 1.3104 mrad) are those of the RTL run of ``make test``.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -263,7 +267,7 @@ jd_control          18,732  2,694                           580.8     66.9     9
 
 Cell counts include the macros, and areas include the macro area. No unit has a path from an input port straight to an output port.
 
-The negative BC hold slacks of the gauge filter and the state streamer come from registers that drive the data pins of a fakeram macro directly (the gauge delay line and the streamer's write buffer in the five worst paths). The macro's Liberty hold time of 50 ps is longer than the clock-to-output delay of a fast-corner flip-flop with an ideal clock. The hold repair after clock tree synthesis is meant to fix such paths. It did so in the gauge filter's second layout, and the state streamer has no finished layout yet.
+The negative BC hold slacks of the gauge filter and the state streamer come from registers that drive the data pins of a fakeram macro directly (the gauge delay line and the streamer's write buffer in the five worst paths). The macro's Liberty hold time of 50 ps is longer than the clock-to-output delay of a fast-corner flip-flop with an ideal clock. The hold repair after clock tree synthesis is meant to fix such paths. It did so in the second layouts of the gauge filter and the state streamer.
 
 First whole-design runs
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -342,10 +346,9 @@ Checks not run
 
 The following checks were not run, or did not complete, and none of them counts as passed.
 
-* The layouts of the state streamer, the matched filter at 8 taps and the capture unit on the released RTL are pending (see the layout table). Until they finish, the state streamer and the matched filter have no finished layout, and the capture unit has a layout of its earlier RTL only.
 * The full-size matched filter and phase demodulator were not laid out. Their reduced layouts stand for them as the Reduced layouts section describes.
 * The whole design was not laid out, so the BC hold failures on the macro data pins after synthesis were not shown to be repaired in the full design.
-* The build folders of the trace packer, the first capture layout, both gauge filter attempts and the scheduler were not kept. Their rows were read from the reports of those runs, and ``make pnr-summary`` cannot print them again.
+* The build folders of the layouts marked "not kept" in the layout table were not kept. Their rows were read from the reports of those runs, and ``make pnr-summary`` cannot print them again.
 * The gate-level tests run without timing, so they show the netlist's function only. No SDF annotation or timing simulation was run.
 
-The PDK's FF libraries do not have every timing arc of the SS libraries for some XOR2, XNOR2 and half-adder cells, and OpenSTA warns about it when both corners are loaded. The BC figures of paths through these cells have not been checked in any other way.
+The PDK's FF libraries do not have every timing arc of the SS libraries for some XOR2, XNOR2 and half-adder cells, and OpenSTA warns about it (STA-1111) when both corners are loaded. In the routed capture unit, ``report_dcalc`` on one XOR2 and one XNOR2 instance showed their BC delays taken from the FF tables. The other cells and arcs of the warnings were not checked.
