@@ -172,6 +172,7 @@ jd_trace_packer (1)        same logic    yes     0    +484.3    +27.3    +931.3 
 jd_trace_packer (2)        release       yes     0    +304.0    +81.3    +847.9    +19.9    12,499  1       met       printed
 jd_time_base (1)           earlier       yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met       not kept
 jd_time_base (2)           release       yes     0    +76.2     +51.7    +834.4    +25.7    22,132  0       met       not kept
+jd_time_base (3)           release       yes     0    +79.9     +62.8    +764.9    +26.1    20,831  0       met       printed
 jd_pps_servo               release       yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met       not kept
 jd_pulse_scheduler         release       yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met       not kept
 jd_control                 release       yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met       not kept
@@ -179,7 +180,7 @@ jd_control                 release       yes     0    +448.4    +53.9    +901.7 
 
 Every unit and reduced layout has a layout of the release that met every check, with every net routed and no DRC violation. The gauge filter and the matched filter at 8 taps missed hold at BC by a few picoseconds at their first attempt and met at their second, with a wider hold margin. The state streamer's first attempt stopped in clock tree synthesis, and its second met every check.
 
-Capture (2), the state streamer (2), both matched filter layouts and the trace packer (2) count the minimum input delay from a flip-flop clock pin, as the Constraints section describes. The other layouts were made with the stricter rule before it. The mixer, both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the release's RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too. On six threads with no other job, capture (2) took 13 min 50 s at a peak of 4.8 GB, and the trace packer (2) 22 min 20 s at 6.5 GB, of which 12 min was detailed routing. Neither needed a hold buffer after the clock tree.
+Capture (2), the state streamer (2), both matched filter layouts, the trace packer (2) and the time base (3) count the minimum input delay from a flip-flop clock pin, as the Constraints section describes. The other layouts were made with the stricter rule before it. The mixer, both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the release's RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too. On six threads with no other job, capture (2) took 13 min 50 s at a peak of 4.8 GB, the trace packer (2) 22 min 20 s at 6.5 GB, of which 12 min was detailed routing, and the time base (3) 29 min 46 s at 7.6 GB. None of the three needed a hold buffer. The time base (3) was laid out again from the release so that ``make pnr-summary`` can print its row.
 
 The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow therefore repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
 
