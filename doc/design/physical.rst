@@ -158,7 +158,8 @@ Layout                     RTL           Routed  DRC  WC setup  WC hold  BC setu
 =========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========  ========
 jd_adc_capture (1)         earlier       yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met       not kept
 jd_adc_capture (2)         release       yes     0    +305.3    +58.9    +839.7    +24.1    11,565  0       met       printed
-jd_dc_mixer                release       yes     0    +400.3    +60.7    +921.7    +26.4    22,794  0       met       not kept
+jd_dc_mixer (1)            release       yes     0    +400.3    +60.7    +921.7    +26.4    22,794  0       met       not kept
+jd_dc_mixer (2)            release       yes     0    +302.1    +60.7    +854.6    +25.8    22,233  0       met       printed
 jd_dc_hb1                  release       yes     0    +271.7    +55.0    +894.2    +22.9    15,029  0       met       not kept
 jd_dc_hb2                  release       yes     0    +33.2     +53.3    +751.6    +21.7    23,541  0       met       not kept
 jd_dc_mf_8taps (1)         release       yes     0    +615.2    +40.1    +940.5    -0.7     37,047  1       missed    printed
@@ -180,7 +181,7 @@ jd_control                 release       yes     0    +448.4    +53.9    +901.7 
 
 Every unit and reduced layout has a layout of the release that met every check, with every net routed and no DRC violation. The gauge filter and the matched filter at 8 taps missed hold at BC by a few picoseconds at their first attempt and met at their second, with a wider hold margin. The state streamer's first attempt stopped in clock tree synthesis, and its second met every check.
 
-Capture (2), the state streamer (2), both matched filter layouts, the trace packer (2) and the time base (3) count the minimum input delay from a flip-flop clock pin, as the Constraints section describes. The other layouts were made with the stricter rule before it. The mixer, both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the release's RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too. On six threads with no other job, capture (2) took 13 min 50 s at a peak of 4.8 GB, the trace packer (2) 22 min 20 s at 6.5 GB, of which 12 min was detailed routing, and the time base (3) 29 min 46 s at 7.6 GB. None of the three needed a hold buffer. The time base (3) was laid out again from the release so that ``make pnr-summary`` can print its row.
+Capture (2), the state streamer (2), both matched filter layouts, the trace packer (2), the time base (3) and the mixer (2) count the minimum input delay from a flip-flop clock pin, as the Constraints section describes. The other layouts were made with the stricter rule before it. The mixer (1), both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the release's RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer (1) 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too. On six threads with no other job, capture (2) took 13 min 50 s at a peak of 4.8 GB, the trace packer (2) 22 min 20 s at 6.5 GB, of which 12 min was detailed routing, the time base (3) 29 min 46 s at 7.6 GB and the mixer (2) 33 min 19 s at 8.4 GB. The mixer (2) needed 5 hold buffers and the other three none. The time base (3) and the mixer (2) were laid out again from the release so that ``make pnr-summary`` can print their rows.
 
 The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow therefore repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
 
