@@ -214,7 +214,7 @@
       longint shift;
       longint unsigned codes_compared = 0, codes_differ = 0;
       if (!$value$plusargs("hp_k=%d", hp_k)) hp_k = 0;
-      if (!$value$plusargs("pulses=%d", pulses)) pulses = 11;
+      void'($value$plusargs("pulses=%d", pulses));
 
       // Strain rate in bypass, or y itself with the high-pass on so that an offset in the state reaches the trace
       if (hp_k == 0) begin
