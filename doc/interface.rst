@@ -15,6 +15,7 @@ The block is synchronous to ``clk_i`` (533.33 MHz, 1.875 ns). There is one activ
    interface/gauge_packer
    interface/timing
    interface/pps_servo
+   interface/chirp
 
 Ports
 -----
@@ -51,6 +52,7 @@ m_axis_tready_i        in   1      Trace stream ready
 pps_ref_des_i          in   8      Reference PPS from the external 8:1 deserializer
 pps_out_ser_o          out  8      Output PPS to the external 8:1 serializer
 launch_ser_o           out  8      Launch gate to the external 8:1 serializer
+aom_dac_o              out  2x14   Samples for the modulator's RF DAC, two per cycle, two's complement
 dac_sclk_o             out  1      VCXO DAC serial clock
 dac_sync_no            out  1      VCXO DAC frame select, active low
 dac_sdin_o             out  1      VCXO DAC serial data
@@ -177,7 +179,8 @@ Bits       Field
 =========  =====================================================================
 17:0       TRACE_START
 35:18      TRACE_STRIDE
-127:36     0
+57:36      Chirp fields, 0 in gate mode (see the chirped launch and pulse compression section)
+127:58     0
 =========  =====================================================================
 
 Sample i of the trace is the result of bin TRACE_START + i·TRACE_STRIDE and is in lane i mod 8 of beat 3 + floor(i/8). Each sample is a 16-bit two's complement result, and -32768 (0x8000) is the invalid code. The last sample beat can be partial: TKEEP is set for the bytes of its valid lanes and the other bytes are 0. Header and trailer beats have every TKEEP bit set. How the selection combines with averaging and the output mode is given in the gauge filter and trace packer section.
@@ -205,9 +208,9 @@ A FIFO of at least 64 beats sits in front of the stream. A trace starts only if 
 Reset and drain
 ---------------
 
-``rst_ni`` resets the whole block, and the AXI partners must be reset with it. While ``rst_ni`` is low every output holds its reset value (``launch_ser_o`` and ``pps_out_ser_o`` are 0, every VALID is low and ``pready_o`` is low). A reset in the middle of a trace ends the stream frame without TLAST, so the host must resynchronize on the header magic.
+``rst_ni`` resets the whole block, and the AXI partners must be reset with it. While ``rst_ni`` is low every output holds its reset value (``launch_ser_o``, ``pps_out_ser_o`` and ``aom_dac_o`` are 0, every VALID is low and ``pready_o`` is low). A reset in the middle of a trace ends the stream frame without TLAST, so the host must resynchronize on the header magic.
 
-To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE has been low and the capture, streamer and packer have been idle for 512 consecutive cycles, which is longer than the sample path (see the register map, reset and drain). A reset is safe from then on. The first pulse after ENABLE is set again and the scheduler armed is a reinitialized pulse.
+To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE has been low and the capture, compressor, streamer and packer have been idle for 512 consecutive cycles, which is longer than the sample path (see the register map, reset and drain). A reset is safe from then on. The first pulse after ENABLE is set again and the scheduler armed is a reinitialized pulse.
 
 Where requests meet
 -------------------
@@ -227,4 +230,8 @@ CMD.STEP right behind another CMD.STEP          The second is refused with PSLVE
 ARM while an ARM is being answered              The second is refused with PSLVERR
 ADDEND or latency write while armed or arming  Refused with PSLVERR, see the registers section
 Record write and read of one burst             Reads of a burst for pulse n+1 wait for pulse n's write of that burst, see the state streamer section
+H write to a set in use                         Refused with PSLVERR while the set is the next pulse's, the most recently launched pulse's or an in-flight pulse's, see the registers section
+LAUNCH_MODE write while busy                    Refused with PSLVERR unless ENABLE is 0 and STATUS.IDLE is 1
+DAC_LATENCY write while armed or arming         Refused with PSLVERR, like SER_LATENCY
+DISARM with a launch decided ahead              Launches due in cycle d or d + 1 leave, later ones are cancelled with their DAC samples, see the chirped launch section
 =============================================  ==============================================================================

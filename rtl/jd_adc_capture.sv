@@ -15,6 +15,7 @@ module jd_adc_capture (
     input  logic                [jd_pkg::AdcLanes-1:0][jd_pkg::AdcWidth-1:0] adc_x_i,
     input  logic                [jd_pkg::AdcLanes-1:0][jd_pkg::AdcWidth-1:0] adc_y_i,
     input  jd_pkg::cap_regs_t                                                cap_regs_i,
+    input  jd_pkg::launch_regs_t                                             launch_regs_i,
     input  jd_pkg::ring_t                                                    ring_i,
     input  jd_pkg::launch_t                                                  launch_i,
     output jd_pkg::adc_beat_t                                                adc_o,

@@ -23,6 +23,11 @@ module jd_control (
     input  jd_pkg::cap_events_t                   cap_events_i,
     input  logic                                  cap_idle_i,
     output jd_pkg::coef_wr_t                      coef_wr_o,
+    output jd_pkg::launch_regs_t                  launch_regs_o,
+    output jd_pkg::h_wr_t                         h_wr_o,
+    input  logic [jd_pkg::CompSets-1:0]           comp_busy_i,
+    input  logic                                  comp_idle_i,
+    input  jd_pkg::comp_events_t                  comp_events_i,
     input  jd_pkg::demod_events_t                 demod_events_i,
     input  jd_pkg::stream_events_t                stream_events_i,
     input  logic                                  stream_idle_i,
@@ -691,5 +696,8 @@ module jd_control (
   `JD_CTRL_ASSERT(a_idle_outside_drain, !enable_o && !drain_q |=> idle_q)
 
   `undef JD_CTRL_ASSERT
+
+  assign launch_regs_o = '0;
+  assign h_wr_o = '0;
 
 endmodule

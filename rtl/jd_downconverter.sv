@@ -15,7 +15,9 @@ module jd_downconverter (
     input  jd_pkg::adc_beat_t adc_i,
     input  jd_pkg::ring_t     ring_i,
     input  jd_pkg::coef_wr_t  coef_wr_i,
-    output jd_pkg::dc_bin_t   dc_o
+    output jd_pkg::dc_bin_t   dc_o,
+    output logic              dc_unsettled_o,
+    output logic [jd_pkg::AdcLanes-1:0][jd_pkg::PhaseWidth-1:0] nco_phase_o
 );
 
   import jd_pkg::*;
@@ -80,6 +82,9 @@ module jd_downconverter (
       .coef_wr_i(coef_wr_i),
       .dc_o     (dc_o)
   );
+
+  assign dc_unsettled_o = 1'b0;
+  assign nco_phase_o = '0;
 
   // Track the pulse at the output for the assertions
   logic in_pulse_q;

@@ -52,6 +52,29 @@ package jd_pkg;
   localparam int unsigned MfSets = 2;
   localparam int unsigned CoefWidth = 16;
 
+  // Chirped launch
+  localparam int unsigned AomDacWidth = 14;
+  localparam int unsigned DacAmpWidth = 13;
+  localparam int unsigned DacLatencyWidth = 6;
+  localparam int unsigned ChirpBinsWidth = 10;
+  localparam int unsigned MinChirpBins = 16;
+  localparam int unsigned MaxChirpBins = 512;
+  localparam int unsigned LaunchLeadCycles = 48;
+  localparam int unsigned ChirpNcoLag = 20;
+  localparam logic signed [31:0] MaxSweepOffset = 32'sh1800_0000;
+
+  // Pulse compression
+  localparam int unsigned CompLength = 1024;
+  localparam int unsigned CompHop = 512;
+  localparam int unsigned CompBinsWidth = 10;
+  localparam int unsigned MinCompBins = 16;
+  localparam int unsigned MaxCompBins = 512;
+  localparam int unsigned CompShiftWidth = 5;
+  localparam int unsigned CompSets = 2;
+  localparam int unsigned HCoefWidth = 18;
+  localparam int unsigned HAddrWidth = 10;
+  localparam int unsigned CompLatency = 3328;
+
   // Bus widths
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
@@ -79,6 +102,12 @@ package jd_pkg;
   typedef logic [AlignWidth-1:0] align_t;
   typedef logic signed [IqWidth-1:0] iq_t;
   typedef logic [TagWidth-1:0] tag_t;
+
+  // Launch mode, static while pulses are in flight
+  typedef enum logic {
+    LAUNCH_GATE  = 1'b0,
+    LAUNCH_CHIRP = 1'b1
+  } launch_mode_e;
 
   typedef struct packed {
     iq_t i;
@@ -133,6 +162,13 @@ package jd_pkg;
     len_t trace_count;
     len_t trace_stride;
     logic [9:0] gate_bins;
+    logic signed [31:0] chirp_f0;
+    logic signed [31:0] chirp_rate;
+    logic [ChirpBinsWidth-1:0] chirp_bins;
+    logic [DacAmpWidth-1:0] dac_amp;
+    logic [CompBinsWidth-1:0] comp_bins;
+    logic comp_set;
+    logic [CompShiftWidth-1:0] comp_shift;
   } cfg_t;
 
   // Configuration ring entry
@@ -402,6 +438,21 @@ package jd_pkg;
     logic signed [CoefWidth-1:0] data;
   } coef_wr_t;
 
+  // Compressor coefficient write, one complex H value
+  typedef struct packed {
+    logic valid;
+    logic set;
+    logic [HAddrWidth-1:0] addr;
+    logic signed [HCoefWidth-1:0] i;
+    logic signed [HCoefWidth-1:0] q;
+  } h_wr_t;
+
+  // Static launch registers
+  typedef struct packed {
+    launch_mode_e launch_mode;
+    logic [DacLatencyWidth-1:0] dac_latency;
+  } launch_regs_t;
+
   // Event strobes towards the counters, one cycle each
   typedef struct packed {
     logic ovr_bin;
@@ -422,6 +473,11 @@ package jd_pkg;
     logic dropped;
     logic berr;
   } stream_events_t;
+
+  typedef struct packed {
+    logic sat_bin;
+    logic ovr_bin;
+  } comp_events_t;
 
   typedef struct packed {
     logic host_lost;

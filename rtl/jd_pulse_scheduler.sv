@@ -7,13 +7,17 @@ module jd_pulse_scheduler (
     input  logic                                        rst_ni,
     input  jd_pkg::tai_t                                time_i,
     input  jd_pkg::step_t                               step_i,
+    input  jd_pkg::step_t                               step_notice_i,
     input  jd_pkg::tb_regs_t                            tb_regs_i,
+    input  jd_pkg::launch_regs_t                        launch_regs_i,
     input  jd_pkg::sched_cmd_t                          sched_cmd_i,
     input  jd_pkg::ring_t                               ring_i,
     input  jd_pkg::ring_idx_t                           ring_cur_idx_i,
     input  jd_pkg::servo_status_t                       servo_status_i,
     output logic                  [jd_pkg::SerBins-1:0] launch_ser_o,
     output jd_pkg::launch_t                             launch_o,
+    output jd_pkg::launch_t                             gen_launch_o,
+    output logic                                        gen_cancel_o,
     output jd_pkg::launch_desc_t                        launch_desc_o,
     output jd_pkg::sched_status_t                       sched_status_o,
     output jd_pkg::sched_events_t                       sched_events_o
@@ -659,5 +663,8 @@ module jd_pulse_scheduler (
   `JD_SCHED_ASSERT(a_start_held, arm_count_q == 4'(ArmSteps - 1) |=> $stable(start_value))
 
   `undef JD_SCHED_ASSERT
+
+  assign gen_launch_o = '0;
+  assign gen_cancel_o = 1'b0;
 
 endmodule

@@ -10,6 +10,7 @@ module jd_time_base (
     input  jd_pkg::step_t                            servo_step_i,
     output jd_pkg::tai_t                             time_o,
     output jd_pkg::step_t                            step_o,
+    output jd_pkg::step_t                            step_notice_o,
     output logic             [  jd_pkg::NsWidth-1:0] ref_phase_ns_o,
     output logic             [jd_pkg::FracWidth-1:0] ref_phase_frac_o,
     output logic                                     step_busy_o,
@@ -486,5 +487,7 @@ module jd_time_base (
   `JD_TB_ASSERT(a_phase_range, !$past(phase_on_q) || ref_phase_ns_o < $past(phase_interval_q))
 
   `undef JD_TB_ASSERT
+
+  assign step_notice_o = '0;
 
 endmodule

@@ -14,6 +14,7 @@ rtl/jd_dc_hb1.sv
 rtl/jd_dc_hb2.sv
 rtl/jd_dc_mf.sv
 rtl/jd_downconverter.sv
+rtl/jd_pulse_compress.sv
 rtl/jd_demod_pkg.sv
 rtl/jd_demod_cordic.sv
 rtl/jd_phase_demod.sv
@@ -38,6 +39,7 @@ rtl/jd_servo_word.sv
 rtl/jd_servo_fsm.sv
 rtl/jd_pps_servo.sv
 rtl/jd_pulse_scheduler.sv
+rtl/jd_chirp_gen.sv
 rtl/jd_ctrl_pkg.sv
 rtl/jd_ctrl_counters.sv
 rtl/jd_ctrl_check.sv

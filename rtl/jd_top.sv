@@ -80,6 +80,7 @@ module jd_top
     input  logic [SerBins-1:0]                     pps_ref_des_i,
     output logic [SerBins-1:0]                     pps_out_ser_o,
     output logic [SerBins-1:0]                     launch_ser_o,
+    output logic [AdcLanes-1:0][AomDacWidth-1:0]   aom_dac_o,
     output logic                                   dac_sclk_o,
     output logic                                   dac_sync_no,
     output logic                                   dac_sdin_o,
@@ -102,6 +103,15 @@ module jd_top
 
   coef_wr_t coef_wr;
   dc_bin_t dc_bin;
+  logic dc_unsettled;
+  logic [AdcLanes-1:0][PhaseWidth-1:0] nco_phase;
+
+  launch_regs_t launch_regs;
+  h_wr_t h_wr;
+  dc_bin_t pc_bin;
+  logic [CompSets-1:0] comp_busy;
+  logic comp_idle;
+  comp_events_t comp_events;
 
   rec_req_t rec_req;
   rec_rsp_t rec_rsp;
@@ -125,6 +135,7 @@ module jd_top
   step_t sw_step;
   step_t servo_step;
   step_t step_applied;
+  step_t step_notice;
   logic step_busy;
   tai_t tai_time;
   logic [NsWidth-1:0] ref_phase_ns;
@@ -134,6 +145,8 @@ module jd_top
   sched_status_t sched_status;
   sched_events_t sched_events;
   launch_t launch;
+  launch_t gen_launch;
+  logic gen_cancel;
   launch_desc_t launch_desc;
 
   servo_regs_t servo_regs;
@@ -154,6 +167,7 @@ module jd_top
       .adc_x_i(adc_x_i),
       .adc_y_i(adc_y_i),
       .cap_regs_i(cap_regs),
+      .launch_regs_i(launch_regs),
       .ring_i(ring),
       .launch_i(launch),
       .adc_o(adc_beat),
@@ -169,13 +183,29 @@ module jd_top
       .adc_i(adc_beat),
       .ring_i(ring),
       .coef_wr_i(coef_wr),
-      .dc_o(dc_bin)
+      .dc_o(dc_bin),
+      .dc_unsettled_o(dc_unsettled),
+      .nco_phase_o(nco_phase)
+  );
+
+  jd_pulse_compress u_pulse_compress (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .launch_regs_i(launch_regs),
+      .ring_i(ring),
+      .dc_i(dc_bin),
+      .dc_unsettled_i(dc_unsettled),
+      .h_wr_i(h_wr),
+      .pc_o(pc_bin),
+      .comp_busy_o(comp_busy),
+      .comp_events_o(comp_events),
+      .idle_o(comp_idle)
   );
 
   jd_phase_demod u_phase_demod (
       .clk_i(clk_i),
       .rst_ni(rst_n),
-      .dc_i(dc_bin),
+      .dc_i(pc_bin),
       .ring_i(ring),
       .rec_req_o(rec_req),
       .rec_rsp_i(rec_rsp),
@@ -212,6 +242,7 @@ module jd_top
       .rst_ni(rst_n),
       .gf_i(gf_bin),
       .pulse_counts_i(pulse_counts),
+      .launch_regs_i(launch_regs),
       .ring_i(ring),
       .launch_desc_i(launch_desc),
       .cap_desc_i(cap_desc),
@@ -230,6 +261,7 @@ module jd_top
       .servo_step_i(servo_step),
       .time_o(tai_time),
       .step_o(step_applied),
+      .step_notice_o(step_notice),
       .ref_phase_ns_o(ref_phase_ns),
       .ref_phase_frac_o(ref_phase_frac),
       .step_busy_o(step_busy),
@@ -258,16 +290,32 @@ module jd_top
       .rst_ni(rst_n),
       .time_i(tai_time),
       .step_i(step_applied),
+      .step_notice_i(step_notice),
       .tb_regs_i(tb_regs),
+      .launch_regs_i(launch_regs),
       .sched_cmd_i(sched_cmd),
       .ring_i(ring),
       .ring_cur_idx_i(ring_cur_idx),
       .servo_status_i(servo_status),
       .launch_ser_o(launch_ser_o),
       .launch_o(launch),
+      .gen_launch_o(gen_launch),
+      .gen_cancel_o(gen_cancel),
       .launch_desc_o(launch_desc),
       .sched_status_o(sched_status),
       .sched_events_o(sched_events)
+  );
+
+  jd_chirp_gen u_chirp_gen (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .launch_regs_i(launch_regs),
+      .tb_regs_i(tb_regs),
+      .ring_i(ring),
+      .gen_launch_i(gen_launch),
+      .gen_cancel_i(gen_cancel),
+      .nco_phase_i(nco_phase),
+      .aom_dac_o(aom_dac_o)
   );
 
   // Registers
@@ -292,6 +340,11 @@ module jd_top
       .cap_events_i(cap_events),
       .cap_idle_i(cap_idle),
       .coef_wr_o(coef_wr),
+      .launch_regs_o(launch_regs),
+      .h_wr_o(h_wr),
+      .comp_busy_i(comp_busy),
+      .comp_idle_i(comp_idle),
+      .comp_events_i(comp_events),
       .demod_events_i(demod_events),
       .stream_events_i(stream_events),
       .stream_idle_i(stream_idle),

@@ -12,6 +12,7 @@ module jd_trace_packer (
     input  logic                   rst_ni,
     input  jd_pkg::gauge_bin_t     gf_i,
     input  jd_pkg::pulse_counts_t  pulse_counts_i,
+    input  jd_pkg::launch_regs_t   launch_regs_i,
     input  jd_pkg::ring_t          ring_i,
     input  jd_pkg::launch_desc_t   launch_desc_i,
     input  jd_pkg::cap_desc_t      cap_desc_i,

@@ -22,8 +22,11 @@ PSLVERR is asserted, and a write has no effect, in these cases:
 
 * the address is not in the map, or ``paddr_i[1:0]`` is not zero,
 * a write to an RO register,
-* a write to a shadow configuration register (0x040 to 0x07C) while APPLY is pending,
+* a write to a shadow configuration register (0x040 to 0x07C and 0x300 to 0x318) while APPLY is pending,
 * a write to COEF_DATA while APPLY is pending, or while ENABLE is 1 or STATUS.IDLE is 0 and COEF_ADDR's set is the set of the most recently launched pulse or of the next pulse (see `ADC capture and matched filter`_),
+* a write to H_DATA_Q that the compressor's set rule refuses (see `Chirped launch and pulse compression`_),
+* a write to LAUNCH_MODE unless CTRL.ENABLE is 0 and STATUS.IDLE is 1,
+* a write to DAC_LATENCY while STATUS.ARMED is 1 or an ARM is in progress,
 * CMD.STEP while STATUS.STEP_BUSY is 1,
 * CMD.STEP while SERVO_CTRL.LOOP_EN is 1 and STEP_NS or STEP_FRAC is not 0, because the servo would take the step for a phase error (a step of whole seconds, with both 0, is taken),
 * a write to ADDEND_NS, ADDEND_FRAC, SER_LATENCY or DES_LATENCY while STATUS.ARMED is 1 or an ARM is in progress (the same condition that refuses a second ARM), because the scheduler's countdown and launch lead are derived from them,
@@ -44,10 +47,10 @@ General
 Address  Name            Type    Reset        Fields
 =======  ==============  ======  ===========  ==============================================================
 0x000    ID              RO      0x4A444153   Block identifier
-0x004    VERSION         RO      0x00010000   [31:16] major, [15:0] minor
+0x004    VERSION         RO      0x00010001   [31:16] major, [15:0] minor
 0x008    CTRL            RW      0x0          [0] ENABLE
 0x00C    CMD             W1S     0x0          [0] APPLY, [1] ARM, [2] DISARM, [3] STEP, [4] TP_CLEAR
-0x010    STATUS          RO      see below    [0] IDLE, [1] ENABLE, [2] ARMED, [3] APPLY_PENDING, [4] LOCKED, [5] HOLDOVER, [6] REF_LOST, [7] TP_LOCK_X, [8] TP_LOCK_Y, [9] ACTIVE_MF_SET, [10] STEP_BUSY, [11] DAC_BUSY
+0x010    STATUS          RO      see below    [0] IDLE, [1] ENABLE, [2] ARMED, [3] APPLY_PENDING, [4] LOCKED, [5] HOLDOVER, [6] REF_LOST, [7] TP_LOCK_X, [8] TP_LOCK_Y, [9] ACTIVE_MF_SET, [10] STEP_BUSY, [11] DAC_BUSY, [12] LAUNCH_MODE, [13] ACTIVE_COMP_SET, [15:14] COMP_BUSY
 0x014    IRQ_STATUS      W1C     0x0          Interrupt sources, see below
 0x018    IRQ_ENABLE      RW      0x0          One enable per IRQ_STATUS bit
 0x01C    APPLY_STATUS    RO      0x0          [0] last APPLY accepted, [1] last APPLY rejected, [7:4] APPLY reason, [8] last ARM accepted, [9] last ARM refused, [15:12] ARM reason
@@ -63,7 +66,7 @@ WRITE_REFUSAL is loaded in the access cycle of every write that a timing rule re
 ==========  =============================================  ===================================================
 Bit         Condition in the setup cycle                   Refuses
 ==========  =============================================  ===================================================
-ARMED       STATUS.ARMED is 1 or an ARM is in progress     ADDEND_NS, ADDEND_FRAC, SER_LATENCY, DES_LATENCY
+ARMED       STATUS.ARMED is 1 or an ARM is in progress     ADDEND_NS, ADDEND_FRAC, SER_LATENCY, DES_LATENCY, DAC_LATENCY
 LOOP_EN     SERVO_CTRL.LOOP_EN is 1                        REF_INTERVAL, SER_LATENCY, DES_LATENCY, ADDEND_NS, ADDEND_FRAC, and CMD.STEP when STEP_NS or STEP_FRAC is not 0
 STEP_BUSY   STATUS.STEP_BUSY is 1                          ADDEND_NS, ADDEND_FRAC, CMD.STEP
 ==========  =============================================  ===================================================
@@ -102,6 +105,7 @@ IRQ bit       Name               Set by
 24            TS_NEW             A new reference timestamp was stored
 25            REF_RETURN         The reference returned after a loss
 26            WIN_OVERLAP        A launch was refused because its window would overlap the previous one
+27            COMP_SAT           A compressor output bin was clamped
 ============  =================  ==================================================================
 
 Shadow configuration
@@ -240,6 +244,7 @@ Address  Name                   Counts
 0x24C    CNT_LOCK_LOST          Losses of lock
 0x250    CNT_REF_RETURN         Returns of the reference after a loss
 0x254    CNT_WIN_OVERLAP        Launches refused because their window would overlap
+0x258    CNT_COMP_SAT           Compressor output bins with a clamped part
 =======  =====================  ==========================================
 
 APPLY and arming
@@ -263,8 +268,44 @@ CMD.ARM runs the same checks on the shadow set. When they pass, the set is captu
 Reset and drain
 ---------------
 
-STATUS.IDLE is 1 when ENABLE is 0 and the capture, the state streamer and the trace packer have been idle for 512 consecutive cycles. The hold is longer than the sample path from the capture to the packer, so the bins that are still in the downconverter, the demodulator and the gauge filter when the capture goes idle reach the packer within it. A unit that turns busy again in the hold restarts it. With every unit already idle, a CTRL write that clears ENABLE in access cycle A makes STATUS.IDLE read 1 for every read whose setup cycle is A + 513 or later.
+STATUS.IDLE is 1 when ENABLE is 0 and the capture, the pulse compressor, the state streamer and the trace packer have been idle for 512 consecutive cycles. The hold is longer than the sample path from the capture to the packer, so the bins that are still in the downconverter, the demodulator and the gauge filter when the capture goes idle reach the packer within it. A unit that turns busy again in the hold restarts it. With every unit already idle, a CTRL write that clears ENABLE in access cycle A makes STATUS.IDLE read 1 for every read whose setup cycle is A + 513 or later.
 
 IRQ IDLE is set in the cycle in which STATUS.IDLE rises after ENABLE has been 1, so it marks the end of a drain. A reset of the block alone is safe once STATUS.IDLE is 1.
 
 STATUS.IDLE reads 1 from the first cycle after reset until ENABLE is set, whatever the units report, because reset empties the sample path and no pulse can be in flight before ENABLE. The units can report busy for a few cycles after reset, and this does not show in STATUS.IDLE. After a completed drain STATUS.IDLE stays 1 in the same way until ENABLE is set again. A CTRL write that sets ENABLE in access cycle A makes STATUS.IDLE read 0 for every read whose setup cycle is A + 2 or later.
+
+Chirped launch and pulse compression
+------------------------------------
+
+The behaviour behind these registers is given in the chirped launch and pulse compression section. The shadow registers below are captured with the rest of the shadow set by APPLY and ARM, and they are refused while APPLY is pending, as the other shadow registers are.
+
+=======  ==============  ======  ===========  ==============================================================
+Address  Name            Type    Reset        Fields
+=======  ==============  ======  ===========  ==============================================================
+0x300    CHIRP_F0        RW      0x0          [31:0] signed start offset from the carrier, 2^-32 cycles per DAC sample
+0x304    CHIRP_RATE      RW      0x0          [31:0] signed sweep rate, 2^-40 cycles per DAC sample squared
+0x308    CHIRP_BINS      RW      64           [9:0] chirp length in bins, 16 to 512
+0x30C    DAC_AMP         RW      4096         [12:0] amplitude of the DAC samples, 0 to 8,191
+0x310    COMP_BINS       RW      64           [9:0] compression length C in bins, 16 to 512
+0x314    COMP_SET        RW      0x0          [0] set of H coefficients
+0x318    COMP_SHIFT      RW      16           [4:0] right shift S of the compressor output, 10 to 31 in chirp mode
+0x340    LAUNCH_MODE     RW      0x0          [0] 0 gate, 1 chirp
+0x344    DAC_LATENCY     RW      0x0          [5:0] external DAC latency in DAC samples, 0 to 63
+0x348    H_ADDR          RW      0x0          [10] set, [9:0] address
+0x34C    H_DATA_I        RW      0x0          [17:0] signed I part, staged for the next H_DATA_Q write
+0x350    H_DATA_Q        W       n/a          [17:0] signed Q part. A write stores {H_DATA_I, Q} at H_ADDR and increments H_ADDR[9:0], wrapping within the set.
+=======  ==============  ======  ===========  ==============================================================
+
+LAUNCH_MODE, DAC_LATENCY and the H registers are not shadowed. In gate mode the shadow fields above are captured but only DAC_AMP is used. A write to LAUNCH_MODE is refused with PSLVERR unless ENABLE is 0 and STATUS.IDLE is 1, as they stand in the setup cycle. A write to DAC_LATENCY is refused while STATUS.ARMED is 1 or an ARM is in progress, and it loads the ARMED bit of WRITE_REFUSAL like the other latency registers. H_DATA_Q reads 0, and H_DATA_I reads back its staged value. Bits of H_DATA_I and H_DATA_Q above bit 17 are ignored, and the 18-bit values are signed.
+
+Set rule
+~~~~~~~~
+
+Set s is busy, and STATUS.COMP_BUSY[s] reads 1, when ENABLE is 1 or STATUS.IDLE is 0 and set s is the COMP_SET of the next pulse (STATUS.ACTIVE_COMP_SET), of the most recently launched pulse, or of a pulse in flight in the compressor. A write to H_DATA_Q is refused with PSLVERR while APPLY is pending, or when the set in H_ADDR[10] is busy, as they stand in the setup cycle. A refused write stores nothing and leaves H_ADDR unchanged. A write that is taken reaches the H memory two cycles after its access cycle and is used by every pulse whose first H read comes after that. When an APPLY changes COMP_SET at launch n, the old set is busy at least until launch n + 1 and then until pulse n has made its last H read, about D cycles after its last input bin. Once STATUS.IDLE is 1 with ENABLE 0, both sets are writable. The rule is the same in gate mode.
+
+The H memory has no reset value, so write all 1,024 coefficients of a set before a pulse uses it.
+
+Overrange counting
+~~~~~~~~~~~~~~~~~~
+
+In chirp mode CNT_OVERRANGE and IRQ OVERRANGE count the compressor's output bins whose overrange flag is set, and the capture's look-ahead and window bins are not counted there. CNT_COMP_SAT and IRQ COMP_SAT count the output bins with a clamped part. In gate mode CNT_OVERRANGE counts the capture's in-window bins as in release 1.0 and CNT_COMP_SAT stays 0.

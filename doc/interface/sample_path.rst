@@ -53,6 +53,8 @@ The window is built from bin slots of two cycles. Slot parity is fixed by reset:
 
 A launch event with serializer bin ``ser_bin`` in cycle c_L has its launch edge at position E = 8·c_L + ser_bin. The window of the pulse starts at position p = E + 4·``win_offset``, where ``win_offset`` and ``win_length`` are taken from the launch's ring entry when the launch arrives. The window opens at the slot that contains p. Call c_0 the first port cycle of that slot. The alignment phase is a = p - 8·c_0, from 0 to 15. Bin b of the pulse is the slot that starts at port cycle c_0 + 2b, for b from 0 to ``win_length`` - 1, and its output is the matched-filter output centred on position p + 16·b.
 
+In chirp mode the window is longer by the compressor's look-ahead, and the refusal rules below count a margin after it, as the chirped launch and pulse compression section gives.
+
 Windows may follow each other without a gap, but they never overlap. The capture refuses a launch in two cases:
 
 * the launch event arrives while the window of an earlier launch has not opened yet, unless that window opens in the same cycle,
