@@ -32,6 +32,24 @@ module jd_ram_sp #(
         .wd_in(wdata_i),
         .rd_out(rdata_o)
     );
+  end else if (Words == 256 && Bits == 128) begin : g_256x128
+    fakeram_256x128 u_macro (
+        .clk(clk_i),
+        .ce_in(ce_i),
+        .we_in(we_i),
+        .addr_in(addr_i),
+        .wd_in(wdata_i),
+        .rd_out(rdata_o)
+    );
+  end else if (Words == 2048 && Bits == 39) begin : g_2048x39
+    fakeram7_2048x39 u_macro (
+        .clk(clk_i),
+        .ce_in(ce_i),
+        .we_in(we_i),
+        .addr_in(addr_i),
+        .wd_in(wdata_i),
+        .rd_out(rdata_o)
+    );
   end else begin : g_flops
     // Keep other shapes in flops with the macros' read timing. These are the small sizes of the
     // formal harnesses, and the flow refuses a flop array over 4,096 bits.

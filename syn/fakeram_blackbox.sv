@@ -21,3 +21,25 @@ module fakeram_256x64 (
     output logic [63:0] rd_out
 );
 endmodule
+
+(* blackbox *)
+module fakeram_256x128 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [7:0]  addr_in,
+    input  logic [127:0] wd_in,
+    output logic [127:0] rd_out
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_2048x39 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [10:0]  addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+endmodule

@@ -20,6 +20,7 @@ class jd_env;
 
   // Interrupt output as sampled at the last edge
   logic irq;
+  logic [AdcLanes-1:0][AomDacWidth-1:0] aom_dac;
 
   // Samples as driven, for the models
   bit record_adc;

@@ -11,6 +11,8 @@ package jd_env_pkg;
   `include "jd_plant.svh"
   `include "jd_servo_model.svh"
   `include "jd_synth.svh"
+  `include "jd_comp_model.svh"
+  `include "jd_dac_model.svh"
   `include "jd_ref_model.svh"
   `include "jd_rand_stats.svh"
   `include "jd_rand_pulse.svh"

@@ -91,6 +91,21 @@ package jd_regs_pkg;
   localparam logic [11:0] RegCntLockLost = 12'h24C;
   localparam logic [11:0] RegCntRefReturn = 12'h250;
   localparam logic [11:0] RegCntWinOverlap = 12'h254;
+  localparam logic [11:0] RegCntCompSat = 12'h258;
+
+  // Chirped launch and pulse compression
+  localparam logic [11:0] RegChirpF0 = 12'h300;
+  localparam logic [11:0] RegChirpRate = 12'h304;
+  localparam logic [11:0] RegChirpBins = 12'h308;
+  localparam logic [11:0] RegDacAmp = 12'h30C;
+  localparam logic [11:0] RegCompBins = 12'h310;
+  localparam logic [11:0] RegCompSet = 12'h314;
+  localparam logic [11:0] RegCompShift = 12'h318;
+  localparam logic [11:0] RegLaunchMode = 12'h340;
+  localparam logic [11:0] RegDacLatency = 12'h344;
+  localparam logic [11:0] RegHAddr = 12'h348;
+  localparam logic [11:0] RegHDataI = 12'h34C;
+  localparam logic [11:0] RegHDataQ = 12'h350;
 
   // Command bits
   localparam int unsigned CmdApply = 0;
@@ -104,6 +119,9 @@ package jd_regs_pkg;
   localparam int unsigned StatusEnable = 1;
   localparam int unsigned StatusArmed = 2;
   localparam int unsigned StatusApplyPending = 3;
+  localparam int unsigned StatusLaunchMode = 12;
+  localparam int unsigned StatusActiveCompSet = 13;
+  localparam int unsigned StatusCompBusy = 14;
 
   // Interrupt bits
   localparam int unsigned IrqApplied = 0;
@@ -123,6 +141,8 @@ package jd_regs_pkg;
   localparam int unsigned IrqOverrange = 14;
   localparam int unsigned IrqTpErr = 22;
   localparam int unsigned IrqIdle = 23;
+  localparam int unsigned IrqWinOverlap = 26;
+  localparam int unsigned IrqCompSat = 27;
   localparam logic [31:0] IrqMask = 32'h07FF_FFFF;
 
   localparam logic [31:0] IdValue = 32'h4A44_4153;

@@ -21,6 +21,7 @@ axi_req_t axi_req;
 axis_t axis;
 logic [SerBins-1:0] pps_out;
 logic [SerBins-1:0] launch_word;
+logic [AdcLanes-1:0][AomDacWidth-1:0] aom_dac;
 logic dac_sclk;
 logic dac_sync_n;
 logic dac_sdin;
@@ -87,6 +88,7 @@ jd_top u_dut (
     .pps_ref_des_i  (pps_ref),
     .pps_out_ser_o  (pps_out),
     .launch_ser_o   (launch_word),
+    .aom_dac_o      (aom_dac),
     .dac_sclk_o     (dac_sclk),
     .dac_sync_no    (dac_sync_n),
     .dac_sdin_o     (dac_sdin),

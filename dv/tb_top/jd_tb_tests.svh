@@ -1610,7 +1610,12 @@
         "win_overlap", "nco_retune", "carrier_shift", "full_scale", "win_pending_nco": run_sample_test(name);
         "cov_modes", "cov_nco", "cov_arm_selection": run_cov_test(name);
         "step_after_reset", "step_rollover", "step_open_window": run_step_test(name);
-        default: check(0, {"unknown test ", name});
+        default: begin
+          bit found;
+          run_chirp_test(name, found);
+          if (!found) run_chirp_ctrl_test(name, found);
+          check(found, {"unknown test ", name});
+        end
       endcase
     endtask
 
@@ -1618,3 +1623,5 @@
 `include "jd_tb_cov_tests.svh"
 `include "jd_tb_step_tests.svh"
 `include "jd_tb_header_tests.svh"
+`include "jd_tb_chirp_tests.svh"
+`include "jd_tb_chirp_ctrl_tests.svh"

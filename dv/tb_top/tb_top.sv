@@ -31,6 +31,7 @@ module tb_top;
     if (tests != null) begin
       env = tests.env;
       env.irq = irq;
+      env.aom_dac = aom_dac;
       env.tick(!bus.rst_n, pready, prdata, pslverr, axi_req, axis, launch_word, pps_out);
       adc_x <= env.adc_x;
       adc_y <= env.adc_y;

@@ -1,0 +1,4 @@
+// Pulse compressor reference model
+
+class jd_comp_model;
+endclass

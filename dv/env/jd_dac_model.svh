@@ -1,0 +1,4 @@
+// Transmitted waveform reference model
+
+class jd_dac_model;
+endclass
