@@ -7,12 +7,15 @@ The block is one synchronous design on ``clk_i``. Its sample path runs from the 
    :maxdepth: 1
 
    design/sample_path
+   design/pulse_compress
+   design/compress_fft
    design/phase_demod
    design/state_streamer
    design/streamer_model
    design/gauge_filter
    design/trace_packer
    design/timing
+   design/chirp_gen
    design/pps_servo
    design/control
    design/physical

@@ -23,7 +23,8 @@ module jd_dc_mf
     input  dc_tag_t  tag_i,
     input  ring_t    ring_i,
     input  coef_wr_t coef_wr_i,
-    output dc_bin_t  dc_o
+    output dc_bin_t  dc_o,
+    output logic     unsettled_o
 );
 
   localparam int unsigned Centre = Taps / 2;
@@ -365,6 +366,20 @@ module jd_dc_mf
       end
     end
   end
+
+  // Flag the blanked bins alongside the output
+  logic unsettled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsettled_q <= 1'b0;
+    end else begin
+      unsettled_q <= meta_q[MetaDepth].valid && meta_q[MetaDepth].tag.side.win
+          && meta_q[MetaDepth].tag.unsettled;
+    end
+  end
+
+  assign unsettled_o = unsettled_q;
 
   // Assertions
   `JD_DC_MF_ASSERT(no_swap_during_load_a, swap |-> !(load_busy_q || read_q || fill_q))

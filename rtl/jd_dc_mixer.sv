@@ -13,13 +13,14 @@ module jd_dc_mixer
   import jd_pkg::*;
   import jd_dc_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  adc_beat_t                adc_i,
-    input  ring_t                    ring_i,
-    output mix_cplx_t [AdcLanes-1:0] mix_x_o,
-    output mix_cplx_t [AdcLanes-1:0] mix_y_o,
-    output dc_tag_t                  tag_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  adc_beat_t                                adc_i,
+    input  ring_t                                    ring_i,
+    output mix_cplx_t [AdcLanes-1:0]                 mix_x_o,
+    output mix_cplx_t [AdcLanes-1:0]                 mix_y_o,
+    output dc_tag_t                                  tag_o,
+    output logic      [AdcLanes-1:0][PhaseWidth-1:0] phase_o
 );
 
   localparam logic [PhaseWidth-1:0] NominalIncrement = 32'h3000_0000;
@@ -234,7 +235,8 @@ module jd_dc_mixer
     end
   end
 
-  assign tag_o = tag_q[Latency-1];
+  assign tag_o   = tag_q[Latency-1];
+  assign phase_o = phase_q;
 
   // Assertions
   `JD_DC_MIX_ASSERT(sop_on_slot_start_a, (adc_i.side.sop && !sop_prev_q) |-> first_q)

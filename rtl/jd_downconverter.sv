@@ -10,14 +10,14 @@
 // The reset also disables the assertions
 // verilator lint_off SYNCASYNCNET
 module jd_downconverter (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  jd_pkg::adc_beat_t adc_i,
-    input  jd_pkg::ring_t     ring_i,
-    input  jd_pkg::coef_wr_t  coef_wr_i,
-    output jd_pkg::dc_bin_t   dc_o,
-    output logic              dc_unsettled_o,
-    output logic [jd_pkg::AdcLanes-1:0][jd_pkg::PhaseWidth-1:0] nco_phase_o
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  jd_pkg::adc_beat_t                                                adc_i,
+    input  jd_pkg::ring_t                                                    ring_i,
+    input  jd_pkg::coef_wr_t                                                 coef_wr_i,
+    output jd_pkg::dc_bin_t                                                  dc_o,
+    output logic                                                             dc_unsettled_o,
+    output logic              [jd_pkg::AdcLanes-1:0][jd_pkg::PhaseWidth-1:0] nco_phase_o
 );
 
   import jd_pkg::*;
@@ -33,6 +33,8 @@ module jd_downconverter (
   hb_cplx_t hb2_x;
   hb_cplx_t hb2_y;
   dc_tag_t hb2_tag;
+  logic [AdcLanes-1:0][PhaseWidth-1:0] mix_phase;
+  logic [AdcLanes-1:0][PhaseWidth-1:0] nco_phase_q;
 
   // Mix to baseband
   jd_dc_mixer u_mixer (
@@ -42,7 +44,8 @@ module jd_downconverter (
       .ring_i (ring_i),
       .mix_x_o(mix_x),
       .mix_y_o(mix_y),
-      .tag_o  (mix_tag)
+      .tag_o  (mix_tag),
+      .phase_o(mix_phase)
   );
 
   // Decimate to one sample per cycle
@@ -72,19 +75,28 @@ module jd_downconverter (
 
   // Filter each bin with the pulse's own coefficients
   jd_dc_mf u_mf (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (hb2_valid),
-      .x_i      (hb2_x),
-      .y_i      (hb2_y),
-      .tag_i    (hb2_tag),
-      .ring_i   (ring_i),
-      .coef_wr_i(coef_wr_i),
-      .dc_o     (dc_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (hb2_valid),
+      .x_i        (hb2_x),
+      .y_i        (hb2_y),
+      .tag_i      (hb2_tag),
+      .ring_i     (ring_i),
+      .coef_wr_i  (coef_wr_i),
+      .dc_o       (dc_o),
+      .unsettled_o(dc_unsettled_o)
   );
 
-  assign dc_unsettled_o = 1'b0;
-  assign nco_phase_o = '0;
+  // Pass the NCO phases on to the chirp generator, port cycle c leaves in cycle c + 7
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nco_phase_q <= '0;
+    end else begin
+      nco_phase_q <= mix_phase;
+    end
+  end
+
+  assign nco_phase_o = nco_phase_q;
 
   // Track the pulse at the output for the assertions
   logic in_pulse_q;

@@ -39,6 +39,9 @@ rtl/jd_servo_word.sv
 rtl/jd_servo_fsm.sv
 rtl/jd_pps_servo.sv
 rtl/jd_pulse_scheduler.sv
+rtl/jd_chirp_pkg.sv
+rtl/jd_chirp_cos_table.sv
+rtl/jd_chirp_lane.sv
 rtl/jd_chirp_gen.sv
 rtl/jd_ctrl_pkg.sv
 rtl/jd_ctrl_counters.sv

@@ -151,6 +151,7 @@ module jd_trace_packer (
   beat_t header1;
   beat_t header2;
   logic [7:0] header_flags;
+  logic [ChirpBinsWidth+CompBinsWidth+1:0] chirp_fields;
 
   assign ring_entry = ring_i[gf_i.hdr.ring_idx];
   assign launch_entry = launch_store_q[gf_i.hdr.ring_idx];
@@ -162,6 +163,11 @@ module jd_trace_packer (
     launch_entry.holdover,
     launch_entry.locked
   };
+
+  // Describe the chirp in chirp mode only, so a gate-mode header is unchanged
+  assign chirp_fields = (launch_regs_i.launch_mode == LAUNCH_CHIRP) ? {
+    ring_entry.cfg.comp_bins, ring_entry.cfg.chirp_bins, ring_entry.cfg.comp_set, 1'b1
+  } : '0;
 
   always_comb begin
     header0.data = {
@@ -184,7 +190,9 @@ module jd_trace_packer (
     };
     header1.keep = '1;
     header1.last = 1'b0;
-    header2.data = AxisDataWidth'({ring_entry.cfg.trace_stride, ring_entry.cfg.trace_start});
+    header2.data = AxisDataWidth'({
+      chirp_fields, ring_entry.cfg.trace_stride, ring_entry.cfg.trace_start
+    });
     header2.keep = '1;
     header2.last = 1'b0;
   end
@@ -478,6 +486,7 @@ module jd_trace_packer (
     ring_entry.seq,
     launch_entry.valid,
     launch_entry.ring_idx,
+    launch_regs_i.dac_latency,
     ram_rdata[FifoWidth-1:$bits(
       beat_t
   )]};

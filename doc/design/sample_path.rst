@@ -13,7 +13,7 @@ jd_adc_capture      Input registers, window controller, sideband, events and sta
 jd_cap_trim         Offset, gain, rounding and saturation of one sample (four instances)
 jd_cap_tp_check     Ramp and PRBS-15 checker of one channel (two instances)
 jd_downconverter    Chain of the four stages below and the output assertions
-jd_dc_mixer         NCO, quarter-wave tables, eight mixing multipliers, slot-phase counter
+jd_dc_mixer         NCO, quarter-wave tables, eight mixing multipliers, slot-phase counter, NCO phase output
 jd_dc_hb1           First half-band, 15 taps, both channels
 jd_dc_hb2           Second half-band, 39 taps, both channels folded over the two cycles of a slot
 jd_dc_csd           Constant-coefficient sum of a half-band in signed digits, two stages
@@ -40,6 +40,7 @@ c+3    Two partial products of the gain, one per gain byte
 c+4    Full product (34 bits), sideband of the cycle decided
 c+5    Trimmed sample and overrange, capture output
 c+6    NCO phases of both lanes
+c+7    NCO phases on ``nco_phase_o``
 c+7    Table magnitudes and quadrant signs
 c+8    Signed cos and -sin (16 bits)
 c+10   Mixer products (two multiplier stages)
@@ -68,6 +69,8 @@ The launch is registered, and in the next cycle the controller reads the launch'
 
 An open window counts its remaining bins at each slot start. The sideband of the first slot carries ``sop``, the last slot ``eop``, and both are held over the two cycles of the slot. The slot phase is a single toggle flip-flop that is reset, so slot parity is fixed by reset in both units. The downconverter keeps its own toggle, and an assertion checks that every ``sop`` starts on it.
 
+In chirp mode the controller loads WIN_LENGTH + COMP_BINS - 1 as the window length, with one 18-bit add in the cycle that reads the ring entry, so the look-ahead bins are ordinary bins of the window and ``eop`` falls on the last of them. When a chirp-mode window closes, an 11-bit counter is loaded with 1,024 cycles (one hop of 512 bins) and counts down to zero. A window start while the counter is not zero is refused like a start while the previous window is still open, with the same ``win_overlap`` event, so a launch is refused when its c_0 lies before c_0 + 2·(W + C - 1 + 512) of the previous accepted window. Only an accepted window loads the counter. The counter is ignored in gate mode, so the gate-mode window and its refusals are those of release 1.0, and it does not hold ``idle_o``, because no pulse data lies behind it.
+
 ``cap_desc_o`` and the sideband leave from the output register together with the trimmed samples. The ``ovr_bin`` event needs both cycles of a slot, so it is registered one cycle after the second cycle leaves.
 
 Test-pattern checker
@@ -83,7 +86,9 @@ NCO and mixer
 
 The accumulator advances by twice the increment each cycle. Lane 0 takes the accumulator and lane 1 the accumulator plus the increment, so there is one 32-bit add per register. The increment is loaded when the capture announces a new pulse and again at its bin 0 (see the interface specification). Outside a window the capture sends the ring index of the latest launch on the sideband from the launch on, whether the launch is later refused or not, so the downconverter sees every new pulse without a launch port of its own. A refused launch therefore loads its increment just as a taken one does. The change takes effect in the cycle of the load, which avoids a second add in series.
 
-A six-bit counter holds the cycles since the increment last changed, saturating at 53. The filters of a bin reach back 53 cycles from its slot start, so the bin is unsettled while the counter is below 53 at its slot start. The flag travels with the sideband through both half-bands to the matched filter, whose output stage writes zero for such a bin. Counting at the mixer gives the exact number of unsettled bins for any launch time and window offset, which a rule downstream could only bound.
+A six-bit counter holds the cycles since the increment last changed, saturating at 53. The filters of a bin reach back 53 cycles from its slot start, so the bin is unsettled while the counter is below 53 at its slot start. The flag travels with the sideband through both half-bands to the matched filter, whose output stage writes zero for such a bin and registers the flag as ``dc_unsettled_o`` in the same cycle, high only together with ``dc_o.hdr.valid``. The compressor needs the flag because it can no longer tell an unsettled bin from its zero output once it has correlated it with its neighbours. Counting at the mixer gives the exact number of unsettled bins for any launch time and window offset, which a rule downstream could only bound.
+
+The NCO phases of both lanes pass through one more register in ``jd_downconverter`` and leave on ``nco_phase_o``, so the phases of port cycle c are on the port in cycle c + 7, loads included. The chirp generator takes its carrier from there. The extra register keeps the long route to the generator off the table address.
 
 Each lane's upper 12 phase bits address two quarter-wave tables, one for sine and one for cosine, after a bit inversion of the lower 10 bits in the mirrored quadrants. The table is sampled at half-step offsets, so no quadrant needs an extra entry and the mirror is a plain inversion. This adds half a step (2^-13 turn) to every phase, the same for every sample and every pulse. The phase is truncated to 12 bits. At the nominal increment of 0x3000_0000 every phase is a multiple of 2^28, so the truncation adds no error. At other increments it adds a phase error of at most 0.77 mrad per sample.
 

@@ -8,6 +8,10 @@ Data path
 
 The launch descriptor is stored at the launch and the alignment phase at window open, each in a four-entry register array indexed by the ring index. At the first bin of a pulse the three header beats are built in one cycle from these arrays and the pulse's ring entry, and are held in three registers until they are written.
 
+In chirp mode the compressor delays every bin by 3,328 cycles, so a pulse's capture descriptor, and with a short window and period even the next pulse's launch descriptor, arrive before the pulse's first bin reaches the packer. The arrays cover this, because consecutive launches use different ring indices and the first bin of a pulse arrives less than two periods after its launch, while a ring index comes back only four launches later, at least four periods after.
+
+Header beat 2 carries the chirp fields (launch mode, COMP_SET, CHIRP_BINS and COMP_BINS of the pulse's ring entry) when LAUNCH_MODE is chirp and zero in gate mode. LAUNCH_MODE is static while pulses are in flight, so the packer reads the register directly at the first bin.
+
 Selection needs no multiplier and no divider. At the first bin the packer loads a gap counter with TRACE_START, a remaining count with TRACE_COUNT and a step register with TRACE_STRIDE - 1. Each bin with a gap of zero and a remaining count above zero is picked, which reloads the gap from the step register and decrements the count. Every other bin decrements the gap. Each bin costs two zero tests and two 18-bit decrements, and bins arrive at most every second cycle.
 
 Picked samples enter a 128-bit packing register lane by lane. When lane 7 is filled, or the trace's last sample is picked, the beat is complete and moves into the holding register, with TKEEP covering the filled lanes. A partial last beat has zero in its unused lanes because the packing register is cleared at lane 0. The four trailer counts are accumulated from the flags of the picked bins, so the gauge filter's pulse totals are used only by an assertion that compares them with the packer's own counts when the whole window is selected.

@@ -45,7 +45,7 @@ Signal              Type       Timing
 ``gen_cancel_o``    logic      Scheduler output. One-cycle pulse in cycle d + 1 when a DISARM in cycle d cancels a launch whose ``gen_launch_o`` has left and whose ``launch_o`` would have come after d + 1
 ==================  =========  ===================================================================================
 
-A DISARM in cycle d, or ENABLE cleared in access cycle d, still lets the launches whose ``launch_o`` comes in cycle d or d + 1 leave, as in release 1.0. A launch decided for a later cycle is cancelled: no gate word, no launch event and no descriptor leave for it, its grid index is not used, and ``aom_dac_o`` carries none of its samples from cycle d + 3 on. Samples it sent before that are not taken back.
+A CMD.DISARM, or a CTRL write that clears ENABLE, in access cycle a reaches the scheduler as ``sched_cmd_i.disarm`` in cycle d = a + 1. The launches whose ``launch_o`` comes in cycle d or d + 1 still leave, as in release 1.0. A launch decided for a later cycle is cancelled: no gate word, no launch event and no descriptor leave for it, its grid index is not used, and ``aom_dac_o`` carries none of its samples from cycle d + 3 on. Samples it sent before that are not taken back.
 
 Receive window
 --------------
