@@ -233,5 +233,5 @@ Record write and read of one burst             Reads of a burst for pulse n+1 wa
 H write to a set in use                         Refused with PSLVERR while the set is the next pulse's, the most recently launched pulse's or an in-flight pulse's, see the registers section
 LAUNCH_MODE write while busy                    Refused with PSLVERR unless ENABLE is 0 and STATUS.IDLE is 1
 DAC_LATENCY write while armed or arming         Refused with PSLVERR, like SER_LATENCY
-DISARM with a launch decided ahead              Launches due in cycle d or d + 1 leave, later ones are cancelled with their DAC samples, see the chirped launch section
+DISARM with a launch decided ahead              Launches due in the two cycles after the access cycle leave, later ones are cancelled with their DAC samples, see the chirped launch section
 =============================================  ==============================================================================

@@ -268,7 +268,7 @@ CMD.ARM runs the same checks on the shadow set. When they pass, the set is captu
 Reset and drain
 ---------------
 
-STATUS.IDLE is 1 when ENABLE is 0 and the capture, the pulse compressor, the state streamer and the trace packer have been idle for 512 consecutive cycles. The hold is longer than the sample path from the capture to the packer, so the bins that are still in the downconverter, the demodulator and the gauge filter when the capture goes idle reach the packer within it. A unit that turns busy again in the hold restarts it. With every unit already idle, a CTRL write that clears ENABLE in access cycle A makes STATUS.IDLE read 1 for every read whose setup cycle is A + 513 or later.
+STATUS.IDLE is 1 when ENABLE is 0 and the capture, the pulse compressor, the state streamer and the trace packer have been idle for 512 consecutive cycles. The hold is longer than the sample path from the capture to the packer, so the bins that are still in the downconverter, the demodulator and the gauge filter when the capture goes idle reach the packer within it. A unit that turns busy again in the hold restarts it. With every unit already idle, a CTRL write that clears ENABLE in access cycle A makes STATUS.IDLE read 1 for every read whose setup cycle is A + 514 or later, and 0 for a read set up in A + 513.
 
 IRQ IDLE is set in the cycle in which STATUS.IDLE rises after ENABLE has been 1, so it marks the end of a drain. A reset of the block alone is safe once STATUS.IDLE is 1.
 
