@@ -50,7 +50,7 @@ A CMD.DISARM, or a CTRL write that clears ENABLE, in access cycle a reaches the 
 Receive window
 --------------
 
-In chirp mode the capture opens a window of W + C - 1 bins at each accepted launch, where W is WIN_LENGTH and C is COMP_BINS of the launch's ring entry. Bins W to W + C - 2 are look-ahead bins. They are processed by the capture and the downconverter like every other bin, with ``eop`` on the last look-ahead bin, and they feed the compressor, which never passes them on. For the refusal rules of the sample path section the previous window counts as open until 512 bins (one hop) after its last look-ahead bin, so a launch whose c_0 falls before c_0 + 2·(W + C - 1 + 512) of the previous accepted window is refused with the ``win_overlap`` event at c_0 + 4, and a launch that arrives while the earlier window has not opened yet is refused as in gate mode. APPLY keeps launches apart by more than this (see Rules), so a refusal needs a fast addend or a time step, as in gate mode.
+In chirp mode the capture opens a window of W + C - 1 bins at each accepted launch, where W is WIN_LENGTH and C is COMP_BINS of the launch's ring entry. Bins W to W + C - 2 are look-ahead bins. They are processed by the capture and the downconverter like every other bin, with ``eop`` on the last look-ahead bin and their bin number modulo 2^17 in ``hdr.bin``, and they feed the compressor, which never passes them on. For the refusal rules of the sample path section the previous window counts as open until 512 bins (one hop) after its last look-ahead bin, so a launch whose c_0 falls before c_0 + 2·(W + C - 1 + 512) of the previous accepted window is refused with the ``win_overlap`` event at c_0 + 4, and a launch that arrives while the earlier window has not opened yet is refused as in gate mode. APPLY keeps launches apart by more than this (see Rules), so a refusal needs a fast addend or a time step, as in gate mode.
 
 The downconverter marks the bins that it outputs as zero because they are unsettled (see Changing the NCO increment in the sample path section) with ``dc_unsettled_o``, which is valid with ``dc_o``.
 
@@ -109,7 +109,7 @@ The output of each part of each channel is
 
    out(b) = symsat15(rhe(v(b)))
 
-where v(b) is the unit's value of y(b)/2^S before the last rounding, S is COMP_SHIFT, rhe rounds to the nearest integer with ties to even and symsat15 clamps to -16383 .. 16383. For COMP_SHIFT from 14 to 31 and H parts within ±131,071, v(b) differs from y(b)/2^S by at most 1/16 in each part, so an output that is not clamped is within 0.5625 of y(b)/2^S. The word widths that give this bound are in the table below.
+where v(b) is the unit's value of y(b)/2^S before the last rounding, S is COMP_SHIFT, rhe rounds to the nearest integer with ties to even and symsat15 clamps to -16383 .. 16383. For COMP_SHIFT from 16 to 31 and H parts within ±131,071, v(b) differs from y(b)/2^S by at most 1/16 in each part, so an output that is not clamped is within 0.5625 of y(b)/2^S. The word widths that give this bound are in the table below.
 
 Word widths
 ~~~~~~~~~~~
@@ -120,12 +120,12 @@ Stage                                  Width and rounding
 Input x                                15-bit signed parts, as the downconverter gives them
 Forward FFT                            Radix-2² single-path delay feedback, natural order in and bit-reversed order out. Unscaled, so each radix-2 stage grows by one bit and the output fits 26 integer bits. Every twiddle product is rounded half up to 6 fraction bits, so the output is 32-bit with 6 fraction bits.
 Twiddles                               24-bit signed, 22 fraction bits, round(2^22·cos) and round(2^22·sin), generated tables
-Spectral product                       X·H exact (32 by 18 bits, 49-bit parts), then scaled by 2^-(S + 10) and rounded half up to 8 fraction bits: Z = round(X·H·2^(-S-10+8)), 32-bit parts
-Inverse FFT                            Radix-2² single-path delay feedback, bit-reversed order in and natural order out. Unscaled, with every twiddle product rounded half up to 8 fraction bits. 42-bit parts with 8 fraction bits, so v = IFFT(Z)/2^8 needs no saturation before the output stage
+Spectral product                       X·H exact (32 by 18 bits, 49-bit parts), then scaled by 2^-(S + 10) and rounded half up to 12 fraction bits: Z = round(X·H·2^(-S-10+12)), 36-bit parts
+Inverse FFT                            Radix-2² single-path delay feedback, bit-reversed order in and natural order out. Unscaled, with every twiddle product rounded half up to 12 fraction bits. 46-bit parts with 12 fraction bits, so v = IFFT(Z)/2^12 needs no saturation before the output stage
 Output                                 rhe to an integer and symsat15, as above
 =====================================  ==========================================================================
 
-A part of Z can need more than 32 bits only when S is below 10, so APPLY rejects COMP_SHIFT below 10 in chirp mode. The bound on v before the last rounding comes from the roundings of the forward FFT (below 2^-7 each), of Z (2^-9) and of the inverse FFT (2^-9), and from the twiddle error of 2^-23 relative to the signal. Assertions check that no word leaves its range.
+A part of Z can need more than 36 bits only when S is below 10, so APPLY rejects COMP_SHIFT below 10 in chirp mode. The bound on v before the last rounding comes from the roundings of the forward FFT (below 2^-7 each), of Z (2^-13) and of the inverse FFT (2^-13), and from the twiddle error of 2^-23 relative to the signal. Because the inverse FFT is unscaled, the rounding errors of Z and of its twiddle products add over up to 1,024 terms of each output, which is why Z and the inverse FFT keep 12 fraction bits. Below COMP_SHIFT 16 the forward FFT's roundings and the twiddle error can take v past the bound for a full-range H. Assertions check that no word leaves its range.
 
 Timing and flags
 ~~~~~~~~~~~~~~~~
@@ -137,7 +137,7 @@ The overrange flag of output bin b is the OR of the flags of its input bins b to
 Sets
 ~~~~
 
-The two sets of H are written through the control, one complex coefficient at a time. A pulse reads the set named by COMP_SET in its ring entry from its first block to its last. ``comp_busy_o[s]`` is 1 from the cycle in which the bin 0 of a pulse that uses set s arrives on ``dc_i`` until the pulse's last H read, so together with the next pulse's set and the most recently launched pulse's set it tells the control which set a write may not touch. The H memory has no reset value.
+The two sets of H are written through the control, one complex coefficient at a time. A pulse reads the set named by COMP_SET in its ring entry from its first block to its last. ``comp_busy_o[s]`` is 1 from the cycle after the one in which the bin 0 of a pulse that uses set s arrives on ``dc_i`` until the pulse's last H read, so together with the next pulse's set and the most recently launched pulse's set it tells the control which set a write may not touch. The H memory has no reset value.
 
 ``idle_o`` is 1 when the unit holds no bin of any pulse in its input blocks, engines, output buffer or event queue. After the last input bin of a pulse it falls back to 1 at the latest in the cycle after the pulse's last output bin.
 
