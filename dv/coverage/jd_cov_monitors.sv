@@ -290,6 +290,120 @@ module jd_cov_top_mon (
   end
 endmodule
 
+// Compressor block positions, set switches, saturation and launch modes
+module jd_cov_comp_mon (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input jd_pkg::launch_regs_t        launch_regs_i,
+    input jd_pkg::ring_t               ring_i,
+    input jd_pkg::dc_bin_t             dc_i,
+    input logic                        dc_unsettled_i,
+    input jd_pkg::dc_bin_t             pc_o,
+    input logic [jd_pkg::CompSets-1:0] comp_busy_o,
+    input jd_pkg::comp_events_t        comp_events_o
+);
+  localparam int Hop = jd_pkg::CompHop;
+
+  covergroup cg_comp_block with function sample(int position, bit last, int blocks);
+    cp_position: coverpoint position {
+      bins first = {0};
+      bins middle = {[1 : Hop - 2]};
+      bins last_of_hop = {Hop - 1};
+    }
+    cp_pulse_end: coverpoint position iff (last) {
+      bins first = {0};
+      bins middle = {[1 : Hop - 2]};
+      bins last_of_hop = {Hop - 1};
+    }
+    cp_blocks: coverpoint blocks iff (last) {
+      bins one = {1};
+      bins two = {2};
+      bins several = {[3 : $]};
+    }
+  endgroup
+
+  covergroup cg_comp_set with function sample(bit switched, bit other_busy, int set);
+    cp_switch: coverpoint switched {bins same_set = {0}; bins switched_set = {1};}
+    cp_other_busy: coverpoint other_busy iff (switched) {bins other_set_busy = {1};}
+    cp_set: coverpoint set {bins set0 = {0}; bins set1 = {1};}
+  endgroup
+
+  covergroup cg_comp_flags with function sample(jd_pkg::comp_events_t events, bit unsettled);
+    cp_sat: coverpoint events.sat_bin {bins saturated = {1};}
+    cp_ovr: coverpoint events.ovr_bin {bins overrange = {1};}
+    cp_unsettled: coverpoint unsettled {bins unsettled_input = {1};}
+  endgroup
+
+  covergroup cg_comp_mode with function sample(jd_pkg::launch_mode_e mode);
+    cp_mode: coverpoint mode {
+      bins gate = {jd_pkg::LAUNCH_GATE};
+      bins chirp = {jd_pkg::LAUNCH_CHIRP};
+    }
+  endgroup
+
+  cg_comp_block block_cov = new();
+  cg_comp_set set_cov = new();
+  cg_comp_flags flags_cov = new();
+  cg_comp_mode mode_cov = new();
+  bit seen_pulse;
+  bit last_set;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_pulse = 1'b0;
+    end else begin
+      // Input bins and the pulse's set
+      if (dc_i.hdr.valid && dc_i.hdr.sop) begin
+        jd_pkg::cfg_t cfg;
+        cfg = ring_i[dc_i.hdr.ring_idx].cfg;
+        mode_cov.sample(launch_regs_i.launch_mode);
+        if (launch_regs_i.launch_mode == jd_pkg::LAUNCH_CHIRP) begin
+          if (seen_pulse) begin
+            set_cov.sample(cfg.comp_set != last_set, comp_busy_o[!cfg.comp_set], int'(cfg.comp_set));
+          end
+          seen_pulse = 1'b1;
+          last_set = cfg.comp_set;
+        end
+      end
+      if (launch_regs_i.launch_mode == jd_pkg::LAUNCH_CHIRP && dc_i.hdr.valid && dc_unsettled_i) begin
+        flags_cov.sample('0, 1'b1);
+      end
+
+      // Output bins by position in their block
+      if (launch_regs_i.launch_mode == jd_pkg::LAUNCH_CHIRP && pc_o.hdr.valid) begin
+        block_cov.sample(int'(pc_o.hdr.bin) % Hop, pc_o.hdr.eop, int'(pc_o.hdr.bin) / Hop + 1);
+        if (comp_events_o != '0) flags_cov.sample(comp_events_o, 1'b0);
+      end
+    end
+  end
+endmodule
+
+// H coefficient writes taken and refused at the register port
+module jd_cov_hwrite_mon (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic [jd_pkg::ApbAddrWidth-1:0] paddr_i,
+    input logic                            psel_i,
+    input logic                            penable_i,
+    input logic                            pwrite_i,
+    input logic                            pready_o,
+    input logic                            pslverr_o
+);
+  localparam logic [11:0] RegHDataQ = 12'h350;
+
+  covergroup cg_h_write with function sample(bit refused);
+    cp_write: coverpoint refused {bins taken = {0}; bins refused = {1};}
+  endgroup
+
+  cg_h_write h_write_cov = new();
+
+  always @(posedge clk_i) begin
+    if (rst_ni && psel_i && penable_i && pready_o && pwrite_i && paddr_i == RegHDataQ) begin
+      h_write_cov.sample(pslverr_o);
+    end
+  end
+endmodule
+
 bind jd_control jd_cov_control_mon u_cov_control_mon (.*);
 bind jd_phase_demod jd_cov_demod_mon u_cov_demod_mon (.*);
 bind jd_state_streamer jd_cov_stream_mon u_cov_stream_mon (.*);
@@ -304,3 +418,5 @@ bind jd_stream_read jd_cov_map_mon #(
     .map_answer_slot_i(map_answer_slot_i)
 );
 bind jd_top jd_cov_top_mon u_cov_top_mon (.*);
+bind jd_pulse_compress jd_cov_comp_mon u_cov_comp_mon (.*);
+bind jd_control jd_cov_hwrite_mon u_cov_hwrite_mon (.*);
