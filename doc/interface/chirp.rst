@@ -76,7 +76,7 @@ comp_events_o         out  comp_events_t           ``sat_bin`` and ``ovr_bin`` s
 idle_o                out  logic                   No pulse data inside the unit
 ====================  ===  ======================  ================================================================
 
-In gate mode ``pc_o`` equals ``dc_i`` in the same cycle, ``comp_busy_o`` and ``comp_events_o`` are 0 and ``idle_o`` is 1. Every output is driven from a register in chirp mode.
+In gate mode ``pc_o`` equals ``dc_i`` in the same cycle, ``comp_busy_o`` and ``comp_events_o`` are 0 and ``idle_o`` is 1. Every output is driven from a register in chirp mode, except that ``comp_busy_o`` rises combinationally in the cycle of the bin 0 that starts a pulse.
 
 Correlation
 ~~~~~~~~~~~
@@ -132,12 +132,12 @@ Timing and flags
 
 Every output bin leaves exactly D = 3,328 cycles (CompLatency) after the corresponding input bin arrived on ``dc_i``, so bin b of a pulse whose bin 0 arrives in cycle t_0 leaves in cycle t_0 + 2b + D, for b from 0 to W - 1. D is even, so the bin slot keeps its parity, and it is below the shortest period. ``pc_o.hdr`` carries the pulse's ring index, ``bin`` b, ``sop`` on bin 0 and ``eop`` on bin W - 1. Look-ahead bins and outputs past W - 1 never leave.
 
-The overrange flag of output bin b is the OR of the flags of its input bins b to b + C - 1, and it is also set when any part of the bin is clamped by symsat15. A bin whose input bins b to b + C - 1 include an unsettled bin is output as zero in every part, and its overrange flag follows the same rule. ``comp_events_o.ovr_bin`` pulses in the cycle of every output bin whose overrange flag is set, and ``comp_events_o.sat_bin`` in the cycle of every output bin with a clamped part.
+The overrange flag of output bin b is the OR of the flags of its input bins b to b + C - 1, and it is also set when any part of the bin is clamped by symsat15. A zeroed bin has no clamped part, so its overrange flag is the OR of its input flags and ``sat_bin`` stays 0 for it. A bin whose input bins b to b + C - 1 include an unsettled bin is output as zero in every part, and its overrange flag follows the same rule. ``comp_events_o.ovr_bin`` pulses in the cycle of every output bin whose overrange flag is set, and ``comp_events_o.sat_bin`` in the cycle of every output bin with a clamped part.
 
 Sets
 ~~~~
 
-The two sets of H are written through the control, one complex coefficient at a time. A pulse reads the set named by COMP_SET in its ring entry from its first block to its last. ``comp_busy_o[s]`` is 1 from the cycle after the one in which the bin 0 of a pulse that uses set s arrives on ``dc_i`` until the pulse's last H read, so together with the next pulse's set and the most recently launched pulse's set it tells the control which set a write may not touch. The H memory has no reset value.
+The two sets of H are written through the control, one complex coefficient at a time. A pulse reads the set named by COMP_SET in its ring entry from its first block to its last. ``comp_busy_o[s]`` is 1 from the cycle in which the bin 0 of a pulse that uses set s arrives on ``dc_i`` until the pulse's last H read, so together with the next pulse's set and the most recently launched pulse's set it tells the control which set a write may not touch. The H memory has no reset value.
 
 ``idle_o`` is 1 when the unit holds no bin of any pulse in its input blocks, engines, output buffer or event queue. After the last input bin of a pulse it falls back to 1 at the latest in the cycle after the pulse's last output bin.
 

@@ -1,0 +1,126 @@
+Pulse compressor design
+=======================
+
+The pulse compressor sits between the downconverter and the phase demodulator and correlates both channels of every chirp-mode pulse with the reference of its H set by overlap-save fast correlation. The whole unit runs on a fixed schedule counted from the cycle t_0 in which a pulse's bin 0 arrives on ``dc_i``. Every block, engine sample, memory access and output bin of the pulse takes place a fixed number of cycles after t_0, so nothing in the unit waits, stalls or arbitrates, and every bin leaves exactly D = 3,328 cycles (``CompLatency``) after it arrived. The interface specification (chirped launch and pulse compression section) gives the arithmetic and the timing at the ports. This page explains how the unit is built.
+
+Structure
+---------
+
+====================  ===================================================================================
+Module                Contents
+====================  ===================================================================================
+jd_pulse_compress     Cycle counter, the four FFT engines, the block queue, gate-mode bypass, assertions
+jd_pc_blocks          Input staging, input block memory, feed sequencer of the forward engines
+jd_pc_queue           Small flop queue, used for the block settings and for the pulse events
+jd_pc_hmem            The two H sets, one macro each, write port and registered read
+jd_pc_spec            H addressing, X delay, both spectral products, settings per block, last H read
+jd_pc_product         X·H of one channel, scale by 2^-(S + 10), round half up to 8 fraction bits
+jd_pc_outbuf          Rounding of the inverse outputs, pairing, output buffer macro, registered read
+jd_pc_round           Round half to even and symmetric 15-bit clamp of one part
+jd_pc_flags           Overrange and unsettled window flags, flag ring
+jd_pc_events          Pulse event queue, output sequencer, busy counts per set, idle
+jd_pc_output          Lane select, zeroing, flags and events, output register
+jd_pc_sched_pkg       Schedule constants, memory shapes and the unit's internal types
+====================  ===================================================================================
+
+The FFT engines (``jd_pc_fft``) are described on their own page.
+
+Schedule
+--------
+
+A pulse has the input bins 0 to W + C - 2, and bin n arrives in cycle t_0 + 2n. Block k covers bins 512k to 512k + 1,023, and blocks are formed for k = 0 to floor((W - 1)/512). Block k is fed to the forward engines in the 1,024 cycles from t_0 + 1,031 + 1,024k, one element per cycle, so the blocks of one pulse follow each other without a gap. The feed starts as late as the second half of the block needs. The last word of that half is written in cycle t_0 + 1,024k + 2,047 and read in the next cycle. The window rule of the specification keeps the bin 0 of the next pulse at least 2·(W + C - 1 + 512) cycles after t_0, so the next pulse's feed never starts before this one's has ended.
+
+The table gives the cycle of each step for element m (0 to 1,023) of block k, counted from t_0 + 1,024k.
+
+==============================================  ============================
+Step                                            Cycle
+==============================================  ============================
+Input bin 512k + m arrives on ``dc_i``          2m
+Its word is written (bin of lane 3 or eop)      2m + 1
+Feed sequencer issues element m                 1,028 + m
+Input word read (m a multiple of 4)             1,028 + m
+Element m enters the forward engines            1,031 + m
+Forward output element a = m, H read of a       2,085 + m
+Operands of the spectral product                2,087 + m
+Z enters the inverse engines                    2,093 + m
+Inverse output element m                        3,155 + m
+Rounded 15-bit result of element m              3,158 + m
+Pair of elements m - 1 and m written (m odd)    3,158 + m
+Output buffer and flag reads of bin 512k + m    3,324 + 2m
+Bin 512k + m on ``pc_o``                        3,328 + 2m
+==============================================  ============================
+
+The forward latency of 1,054 cycles and the inverse latency of 1,062 come from ``jd_pc_pkg``, and every other figure follows from them and from the stage counts in ``jd_pc_sched_pkg``. For bin b = 0 the budget is 1,031 cycles to the engine input, 1,054 in the forward engine, 8 in the H read and the spectral product, 1,062 in the inverse engine, 3 in the rounding, 166 in the output buffer and 4 in the read and output registers, which add up to D. Bin 512k + m waits 166 + m cycles in the output buffer, because the inverse engine gives a block's outputs at one per cycle and the output takes one per slot. If the engine latencies change, the unit adds one register before the output buffer when needed to keep the buffer's writes off its read parity, and elaboration fails if the output buffer can no longer hold a hop.
+
+All time stamps use a 12-bit free-running cycle counter, because no wait in the unit exceeds D.
+
+Memories
+--------
+
+Every memory is a one-port macro behind ``jd_ram_sp``. Bin slots have a fixed parity, so the input, output and flag memories are written on one parity and read on the other, and no access is ever delayed. An H set is written only while no pulse reads it.
+
+============  =============  ==========================================================================
+Memory        Macro          Use
+============  =============  ==========================================================================
+Input blocks  1 × 256x256    1,024 bins of both channels, four bins of 60 bits per word
+H set 0, 1    2 × 2048x39    1,024 coefficients of 36 bits each, the lower half of the macro
+Output        1 × 256x128    512 rounded bins of both channels with their clamp bit, two bins per word
+Flag ring     1 × 256x64     Window flags of the last 2,048 input slots, 32 slots of two bits per word
+============  =============  ==========================================================================
+
+The input memory is addressed by arrival slot. Bin 0 of a pulse is placed at the first address of lane 0 at or after the current slot (half the cycle count), and bin n at that address plus n, so every four bins of a pulse share a word and every read of the feed takes one aligned word per four elements. Because the address follows the arrival time, an address is written again only after at least 2,042 cycles, while a bin is read for the last time at most 1,028 cycles after it was written. The four bins of a word are collected in a staging register and written together, and the last word of a pulse is written at its eop. Elements past bin W + C - 2 are fed as zero.
+
+The output buffer is addressed by m/2, so block k + 1 writes a word 349 cycles or more after block k has read it. The flag ring is addressed by arrival slot and collects 32 slots in a staging register, which is written like an input word after its last slot or the pulse's eop. Two pulses never share a word, so the slots that no bin filled are never read. An entry is read at most 3,293 cycles after its bin arrived, and its word is written again 4,034 cycles or more after that.
+
+The H sets hold 36 of the 39 bits in the lower 1,024 words of their macros, which is the smallest shape that reads one coefficient per cycle. Each set has its own macro, so a write to one set never waits for a read of the other.
+
+Spectral product
+----------------
+
+Each part of X is split into a signed upper half and an unsigned lower half of 16 bits, so each channel uses eight 17 by 18-bit multipliers (``jd_dc_mul``, two stages each) instead of four of 32 by 18 bits. The halves are summed with their signs in one stage and joined in the next, with one add of 36 bits per stage. The exact product of 50 bits is then shifted right by S + 7, keeping the floor, and the last stage adds one and drops the lowest bit, which rounds half up to the 8 fraction bits of Z. X carries 6 fraction bits and Z 8, so the scale of 2^-(S + 10) is a shift by S + 8. Assertions check that the shifted product fits 33 bits and that Z fits 32.
+
+The settings of a block (set, shift and whether it is the pulse's last block) are pushed into a four-entry queue when its feed starts and taken when its first element leaves the forward engine. At most two blocks are in the forward engine at once.
+
+Output
+------
+
+The inverse outputs are rounded (ties to even) and clamped to 15 bits before the output buffer, with one clamp bit per bin, so a bin takes 61 bits in the buffer instead of 168. Only outputs 0 to 511 of each block are written, and only bins 0 to W - 1 are read.
+
+The output sequencer starts a pulse when its entry at the head of the event queue is 3,323 cycles old and then issues one bin every second cycle up to bin W - 1. Each event holds the cycle of bin 0, the ring index, W and C, so the blocks and outputs of two pulses can be in the unit at once without mixing their settings. The queue has four entries, which covers the pulses that can arrive within D at the shortest spacing the window rule allows.
+
+Flags
+~~~~~
+
+The flags are decided at the input. For each flag the unit counts down the C - 1 bins after the latest flagged bin, so bin n carries the OR of the flags of bins n - C + 1 to n, which is the flag that output bin n - C + 1 needs. The two flags of every input bin are kept in the flag ring at the bin's arrival slot, and output bin b reads the entry of input bin b + C - 1. A bin whose unsettled flag is set is output as zero, and its overrange flag is the OR of the input flags alone, because a zeroed part is never clamped. Every other bin's overrange flag also includes its clamp bit. ``comp_events_o`` pulses with the bin on ``pc_o``.
+
+Sets, busy and idle
+-------------------
+
+``comp_busy_o[s]`` comes from a count per set that rises when a pulse using set s has its bin 0 on ``dc_i`` and falls at that pulse's last H read, the read of element 1,023 of its last block. The bit is also set combinationally in the cycle of bin 0 itself, so it is 1 from that cycle on. The H memory has no reset and is never read outside a block of a pulse. A write meets a read of the same set only if the control breaks its set rule. The read then wins, the write is lost, and an assertion fails.
+
+``idle_o`` comes from a count of pulses from bin 0 in to bin W - 1 out, so it falls in the cycle after bin 0 arrives and rises in the cycle after the last output bin. The inverse engines still hold the discarded outputs 512 to 1,023 of the last block then, which belong to no bin.
+
+Gate mode
+---------
+
+In gate mode ``pc_o`` is ``dc_i`` through a multiplexer, ``comp_busy_o`` and ``comp_events_o`` are 0 and ``idle_o`` is 1. The input stages ignore ``dc_i``, so no pulse enters the unit and the engines, memories and queues stay still. In chirp mode every output comes from a register except the bin-0 term of ``comp_busy_o``.
+
+Reset
+-----
+
+Reset clears every counter, queue, sequencer and valid bit, and with them every pulse in flight. The engines clear their own valid bits. The memories keep their contents, which no later pulse reads before writing.
+
+Assertions
+----------
+
+The unit checks these properties in every simulation that contains it, the compressor testbench and the top-level runs included:
+
+* bins arrive no closer than two cycles and each bin n of a pulse arrives in cycle t_0 + 2n,
+* a new pulse arrives only after the previous pulse's feed has started, and a feed starts only after the previous one has ended,
+* no memory is read and written in the same cycle, and no H write meets a read of its set,
+* every output pair is read exactly as many cycles after its write as the schedule gives, which catches a buffer overflow or underflow,
+* every output bin leaves exactly D cycles after its input bin arrived, and only for a pulse that arrived,
+* the block and event queues never overflow or underflow, and the busy and pulse counts never wrap,
+* the shift stays in range and no scaled product or Z word leaves its width,
+* both channels' engines stay in lockstep,
+* in gate mode the outputs are the bypass values.
