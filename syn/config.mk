@@ -11,6 +11,9 @@ export VERILOG_TOP_PARAMS = Taps 8
 else ifeq ($(DESIGN_NICKNAME),jd_phase_demod_1stage)
 export DESIGN_NAME = jd_phase_demod
 export VERILOG_TOP_PARAMS = Stages 1
+else ifeq ($(DESIGN_NICKNAME),jd_pc_fft_64)
+export DESIGN_NAME = jd_pc_fft
+export VERILOG_TOP_PARAMS = Length 64
 endif
 export DESIGN_NAME ?= $(DESIGN_NICKNAME)
 
