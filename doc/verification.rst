@@ -201,6 +201,44 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``cov_modes_phase``, ``cov_modes_rate``, ``cov_modes_raw``
      - One output mode each, with a new set applied at every pulse boundary that steps through gauge lengths 1, 5, 100 and 256, every averaging length, high-pass settings and six selections (including one bin, a partial beat, a stride of 9 and a selection ending on the last bin), with every trace, record and counter checked against the model.
 
+Chirp mode
+----------
+
+In chirp mode the reference model runs the sample path of release 1.0 over the whole capture window, that is W + C - 1 bins with the look-ahead, and passes both channels to the float64 compressor model (``jd_comp_model``). That model correlates block by block with the reference h_H that the loaded H stands for, exactly as the chirped launch and pulse compression section defines it, and divides by 2^COMP_SHIFT without rounding. The model then zeroes the output bins whose inputs include an unsettled bin, flags each output bin with the OR of the overrange flags of its C input bins and with a clamp, and hands the W compressed bins to the demodulator, gauge and packer models of gate mode. ``jd_env::model_launch`` runs one launch through these steps in either mode.
+
+The compressor may differ from y(b)/2^S by 0.5625 LSB per part, and its own input differs from the float64 input by the rounding of the matched filter, so the compressed samples cannot be compared bit for bit. The comparison therefore differs from gate mode in these points:
+
+* A stored sample may differ from the model by 0.5625 LSB plus six times the propagated input error, plus 0.1 % of the magnitude for the phase of the NCO table. The propagated error is the rounding ahead of the compressor, estimated at 0.35 LSB RMS per part, times the norm of h_H over 2^COMP_SHIFT. Gate mode allows 2 LSB plus 0.1 %. The same bound sets the step tolerance of each trace sample.
+* The phase target is checked as in gate mode: 1 mrad RMS and 4 mrad peak against float64 on the same ADC samples, over the bins above the fading threshold, from the phases in the written records.
+* Framing, every header field (including the launch mode, COMP_SET, CHIRP_BINS and COMP_BINS of header beat 2, which must be 0 in gate mode), the reinitialized and high-pass reset flags, the streamer-invalidated count and the launch edges are compared exactly. The faded, other invalid and overranged counts are exact except for bins whose fade or clamp decision lies within the error bound, which the model counts as slack. A bin more than 3 % below the fading threshold is taken as faded whatever its step, so a step near ±π on such a bin adds no slack in chirp mode.
+
+The testbench loads the matched filter in chirp mode with an interpolating low-pass (a Kaiser-windowed sinc with its cutoff at 0.4375 of the bin rate and a DC gain of 0.25) in all 16 phases. H comes from the chirp's reference at the bin rate, h(j) = Σ_t coef(0, t)·c(16·(j + 16 - t)) for j < COMP_BINS, where c is the complex envelope of the transmitted chirp in serializer bins after its origin and coef(0, t) is phase 0 of the low-pass. h is therefore the echo of a point scatterer at a bin centre as the matched filter delivers it. It is scaled so that the largest part of H is 120,000, and COMP_SHIFT is chosen as log2 of the gain that the loaded H gives white input, rounded, so that compressed backscatter keeps the level of its input. The synthesizer convolves its scatterers with the complex chirp (CHIRP_F0, CHIRP_RATE and CHIRP_BINS, origin at the launch edge at the pin) by overlap-save FFT, then heterodynes and quantizes as in gate mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Run
+     - Checks
+   * - ``chirp_smoke``
+     - Four pulses of 1,024 bins with a 64-bin chirp and a strain tone, from ADC samples to traces: every sample, header field, trailer count, written record and launch edge (with the gate high for 16·CHIRP_BINS bins) against the model.
+   * - ``chirp_phase``
+     - Phase steps against float64 on the same ADC samples, bins above the fading threshold, over five pulses of 4,096 bins, with ``check_phase.py`` on the exported stimulus. The script compresses with the h_H of the exported H on its own and checks the stored samples, the steps against the 1 mrad RMS and 4 mrad peak targets, and the testbench model.
+   * - ``chirp_throughput``
+     - Four full 131,072-bin pulses after the reinitialized first pulse, read latency uniform from 200 ns to 1.5 us, write channel stalled on 30 % of cycles, at a period of 493,744 ns, the shortest that the chirp window rule gives: zero streamer-invalidated bins in every trailer and zero streamer counters, and every trace against the model. The scheduler is disarmed after the fifth launch, so the drain cuts no pulse. ``+win_length`` and ``+comp_bins`` set a shorter window or another compression length when you narrow down a failure.
+   * - ``chirp_points``
+     - Point scatterers at bins 20, 140, 460, 511, 600 and 1,000, on both sides of the block boundary at 512 and in the range that a linearly reversed reference misplaces: the compressed peak of each point, in the written records of every pulse and in the model, on its own bin, and every trace against the model.
+   * - ``chirp_midtrace``
+     - The period shortened and lengthened, COMP_SHIFT raised by one (which does not reinitialize the pulse), and gauge and selection changed, each written in the middle of a trace, with every trace and record against the model.
+   * - ``chirp_refused``
+     - W = 2,048 and C = 65 at a 10 us period with the time base 1.6 % fast, so launches come 5,247.5 cycles apart against a window that counts as open for 5,248 cycles with its look-ahead and hop margin. Each refusal is decided by the window rule and by the model, a refused launch has no trace, the launch after it has every bin streamer-invalidated, CNT_WIN_OVERLAP equals the refusals, IRQ WIN_OVERLAP is set, and every trace is compared with the model.
+   * - ``chirp_faded``
+     - 400 bins of fiber without scatterers and without converter noise: the compressed bins whose inputs hold no echo are faded in every trace after the first, and CNT_FADE and IRQ FADE follow the model.
+   * - ``chirp_ovr_span``
+     - Single full-scale converter samples on input bins 100, 400, 402 and the look-ahead bin 1,030: each flags the C output bins whose inputs include it. Every trailer's overranged count must equal the count of the span rule computed apart from the model, and CNT_OVERRANGE and CNT_COMP_SAT the model's.
+   * - ``chirp_reset_midblock``
+     - A reset while pulse 2 is inside the compressor (output bin 300 leaving, input bin 1,964 filling a block) and its trace is on the stream, with the partners reset. An APB access set up in cycle R, then the block armed again on the H set and matched filter loaded before the reset, which a reset keeps: one frame cut, a trace for every later launch and none left over from the reset, and every trace and record against the model.
+
 Constrained-random classes
 --------------------------
 

@@ -16,6 +16,7 @@ class jd_trace;
   int unsigned count;
   int unsigned start;
   int unsigned stride;
+  logic [21:0] chirp;
   shortint samples[$];
   int unsigned stream_invalid;
   int unsigned other_invalid;
@@ -119,7 +120,8 @@ class jd_axis_sink;
   local function void header2(axis_t beat);
     cur.start = int'(beat.data[17:0]);
     cur.stride = int'(beat.data[35:18]);
-    if (beat.data[127:36] != '0) error("header beat 2 bits 127:36 not zero");
+    cur.chirp = beat.data[57:36];
+    if (beat.data[127:58] != '0) error("header beat 2 bits 127:58 not zero");
     if (cur.stride == 0) error("stride 0");
   endfunction
 

@@ -10,8 +10,16 @@ class jd_env;
   jd_synth synth;
   jd_converter adc;
   jd_front_model front;
+  jd_comp_model comp;
   jd_ref_model model;
   jd_scoreboard sb;
+
+  // Bin samples of the last modelled pulse (compressed in chirp mode) and their overrange flags
+  real bin_xr[];
+  real bin_xi[];
+  real bin_yr[];
+  real bin_yi[];
+  bit bin_ovr[];
 
   // Inputs towards the block for the next cycle
   logic [AdcLanes-1:0][AdcWidth-1:0] adc_x;
@@ -45,7 +53,9 @@ class jd_env;
     synth = new(seed + 3);
     adc = new(seed + 4, synth);
     front = new();
+    comp = new();
     model = new(front);
+    model.comp = comp;
     sb = new();
     this.ser_latency = ser_latency;
     prev_reset = 1;
@@ -53,6 +63,14 @@ class jd_env;
     adc_y = '0;
     pps_word = '0;
     cycle = 0;
+  endfunction
+
+  // Model one accepted launch in launch order in either mode, from the launch edge's port position (its pin
+  // position less the serializer latency). Bins listed in stream_bad got a streamer status other than HIT.
+  function jd_expected model_launch(jd_pulse_cfg cfg, longint launch_pos, ref bit stream_bad[]);
+    front.run(cfg, launch_pos, adc_log_start, adc_log_x, adc_log_y, bin_xr, bin_xi, bin_yr, bin_yi, bin_ovr);
+    if (cfg.chirp) model.compress(cfg, bin_xr, bin_xi, bin_yr, bin_yi, bin_ovr);
+    return model.run_pulse(cfg, bin_xr, bin_xi, bin_yr, bin_yi, bin_ovr, stream_bad);
   endfunction
 
   // Reset every partner together with the block

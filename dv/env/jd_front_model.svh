@@ -28,6 +28,7 @@ class jd_front_model;
     bit accepted;
     longint c0;
     longint window_end;
+    longint open_end;
   } launch_t;
   launch_t launches[$];
 
@@ -53,6 +54,56 @@ class jd_front_model;
 
   // Gaussian template of full width at half maximum gate_bins instead of the gate, to match a smooth pulse
   bit smooth;
+
+  // Fill every phase of one set with an interpolating low-pass of the given DC gain: a Kaiser-windowed sinc with
+  // its cutoff at 0.4375 of the bin rate, so a chirp of up to 100 MHz from the carrier passes and each phase
+  // delays the bin-rate signal by its sixteenth of a bin
+  function void make_interpolator(int unsigned set, real gain);
+    localparam real Cutoff = 0.4375;
+    localparam real Beta = 6.0;
+    localparam real HalfSpan = 16.5;
+    for (int a = 0; a < 16; a++)
+      for (int t = 0; t < 32; t++) begin
+        real tau = 16.0 - real'(t) - real'(a) / 16.0;
+        real arg = 3.141592653589793 * 2.0 * Cutoff * tau;
+        real sinc = (tau == 0.0) ? 1.0 : $sin(arg) / arg;
+        real ratio = tau / HalfSpan;
+        real window = bessel0(Beta * $sqrt(1.0 - ratio * ratio)) / bessel0(Beta);
+        coef[set][a][t] = int'($floor(4096.0 * gain * 2.0 * Cutoff * sinc * window + 0.5));
+      end
+  endfunction
+
+  static function real bessel0(real x);
+    real sum = 1.0;
+    real term = 1.0;
+    for (int k = 1; k < 30; k++) begin
+      term = term * (x / (2.0 * real'(k))) * (x / (2.0 * real'(k)));
+      sum += term;
+    end
+    return sum;
+  endfunction
+
+  // Reference of a chirp at the bin rate: the echo of a point at a bin centre through phase 0 of the matched
+  // filter set, h(j) = sum over taps of coef(t) c(16 (j + 16 - t)) for j < C, where c is the transmitted chirp's
+  // complex envelope in serializer bins after its origin
+  function void chirp_reference(jd_pulse_cfg cfg, output real h_re[$], output real h_im[$]);
+    int unsigned length = 16 * cfg.chirp_bins;
+    h_re.delete();
+    h_im.delete();
+    for (int j = 0; j < int'(cfg.comp_bins); j++) begin
+      real sum_re = 0.0, sum_im = 0.0;
+      for (int t = 0; t < 32; t++) begin
+        int position = 16 * (j + 16 - t);
+        real cycles;
+        if (position < 0 || position >= int'(length)) continue;
+        cycles = jd_synth::chirp_cycles(cfg.chirp_f0, cfg.chirp_rate, position);
+        sum_re += real'(coef[cfg.mf_set][0][t]) * $cos(6.283185307179586 * cycles);
+        sum_im += real'(coef[cfg.mf_set][0][t]) * $sin(6.283185307179586 * cycles);
+      end
+      h_re.push_back(sum_re);
+      h_im.push_back(sum_im);
+    end
+  endfunction
 
   // Fill every phase of one set from a pulse envelope of the given width in serializer bins
   function void make_coefficients(int unsigned set, int unsigned gate_bins, real scale);
@@ -221,10 +272,11 @@ class jd_front_model;
     entry.cycle = launch_pos >>> 3;
     entry.increment = cfg.nco_inc;
     entry.c0 = jd_ref_model::window_start(cfg, cycle_r, launch_pos);
-    entry.window_end = entry.c0 + 2 * longint'(cfg.win_length);
+    entry.window_end = entry.c0 + 2 * longint'(cfg.capture_length());
+    entry.open_end = entry.c0 + 2 * longint'(cfg.open_length());
     for (int i = launches.size() - 1; i >= 0 && last < 0; i--)
       if (launches[i].accepted) last = i;
-    entry.accepted = last < 0 || (entry.cycle >= launches[last].c0 && entry.c0 >= launches[last].window_end);
+    entry.accepted = last < 0 || (entry.cycle >= launches[last].c0 && entry.c0 >= launches[last].open_end);
     launches.push_back(entry);
     nco_rebuild(entry.cycle - 1);
     return launches.size() - 1;
@@ -236,12 +288,12 @@ class jd_front_model;
     return j > 0 ? ramp_start[j] : -1;
   endfunction
 
-  // Compute the bins of one pulse from the logged converter codes
+  // Compute the bins of one pulse from the logged converter codes, look-ahead bins included in chirp mode
   function void run(jd_pulse_cfg cfg, longint launch_pos, longint log_start, ref shortint log_x[$],
                     ref shortint log_y[$], output real xr[], output real xi[], output real yr[],
                     output real yi[], output bit ovr[]);
     longint p = launch_pos + 4 * longint'(cfg.win_offset);
-    int unsigned length = cfg.win_length;
+    int unsigned length = cfg.capture_length();
     longint first, last;
     int ncyc;
     real mxr[], mxi[], myr[], myi[];

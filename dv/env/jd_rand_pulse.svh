@@ -14,15 +14,29 @@ class jd_apply_rules;
     longint length = longint'(cfg.win_length);
     longint last;
     if (period < 10000 || period < longint'(cfg.round_trip_ns)) mask |= ReasonPeriod;
-    if (length < 32 || length > 131072 || length % 32 != 0 ||
-        (longint'(cfg.win_offset) + 4 * length + 4) * 15 > 16 * period)
+    if (length < 32 || length > 131072 || length % 32 != 0) mask |= ReasonWindow;
+    if (!cfg.chirp && (longint'(cfg.win_offset) + 4 * length + 4) * 15 > 16 * period) mask |= ReasonWindow;
+
+    // Chirp mode fits the look-ahead and one hop of margin in the period instead
+    if (cfg.chirp && (longint'(cfg.win_offset) + 4 * (length + longint'(cfg.comp_bins) + 512) + 4) * 15 > 16 * period)
       mask |= ReasonWindow;
     last = longint'(cfg.trace_start) + (longint'(cfg.trace_count) - 1) * longint'(cfg.trace_stride);
     if (cfg.trace_count < 1 || cfg.trace_stride < 1 || last >= length) mask |= ReasonSelect;
     if (cfg.gauge < 1 || cfg.gauge > 256 || (cfg.hp_k != 0 && (cfg.hp_k < 4 || cfg.hp_k > 16)) ||
         cfg.out_mode > 2 || cfg.avg_log2 > 4 || cfg.gate_bins < 43 || cfg.gate_bins > 854)
       mask |= ReasonRange;
+    if (cfg.chirp && !chirp_fields_legal(cfg)) mask |= ReasonRange;
     return mask;
+  endfunction
+
+  // Chirp lengths, compressor shift, and a sweep that starts and ends within 100 MHz of the carrier
+  static function bit chirp_fields_legal(jd_pulse_cfg cfg);
+    longint sweep_end = 64 * longint'(cfg.chirp_f0) + longint'(cfg.chirp_rate) * longint'(cfg.chirp_bins);
+    longint limit = 64'h1800_0000;
+    if (cfg.chirp_bins < 16 || cfg.chirp_bins > 512 || cfg.comp_bins < 16 || cfg.comp_bins > 512) return 0;
+    if (cfg.comp_shift < 10 || cfg.comp_shift > 31) return 0;
+    if (longint'(cfg.chirp_f0) > limit || longint'(cfg.chirp_f0) < -limit) return 0;
+    return sweep_end <= 64 * limit && sweep_end >= -64 * limit;
   endfunction
 endclass
 

@@ -18,6 +18,16 @@ class jd_pulse_cfg;
   int unsigned out_shift = 8;
   int unsigned gate_bins = 43;
 
+  // Chirped launch and compression, used when chirp is set. LAUNCH_MODE is static, so a run keeps one mode.
+  bit chirp = 0;
+  int chirp_f0 = 0;
+  int chirp_rate = 0;
+  int unsigned chirp_bins = 64;
+  int unsigned dac_amp = 4096;
+  int unsigned comp_bins = 64;
+  bit comp_set = 0;
+  int unsigned comp_shift = 16;
+
   // Trace selection, where a count of 0 selects the whole window
   int unsigned trace_start = 0;
   int unsigned trace_count = 0;
@@ -50,6 +60,14 @@ class jd_pulse_cfg;
     other.avg_log2 = avg_log2;
     other.out_shift = out_shift;
     other.gate_bins = gate_bins;
+    other.chirp = chirp;
+    other.chirp_f0 = chirp_f0;
+    other.chirp_rate = chirp_rate;
+    other.chirp_bins = chirp_bins;
+    other.dac_amp = dac_amp;
+    other.comp_bins = comp_bins;
+    other.comp_set = comp_set;
+    other.comp_shift = comp_shift;
     other.trace_start = trace_start;
     other.trace_count = trace_count;
     other.trace_stride = trace_stride;
@@ -59,7 +77,30 @@ class jd_pulse_cfg;
   // Fields whose change reinitializes a pulse
   function bit geometry_differs(jd_pulse_cfg other);
     return win_offset != other.win_offset || win_length != other.win_length ||
-        state_base != other.state_base || nco_inc != other.nco_inc || mf_set != other.mf_set;
+        state_base != other.state_base || nco_inc != other.nco_inc || mf_set != other.mf_set ||
+        (chirp && (chirp_f0 != other.chirp_f0 || chirp_rate != other.chirp_rate ||
+                   chirp_bins != other.chirp_bins || comp_bins != other.comp_bins || comp_set != other.comp_set));
+  endfunction
+
+  // Bins that the capture opens, with the compressor's look-ahead in chirp mode
+  function int unsigned capture_length();
+    return chirp ? win_length + comp_bins - 1 : win_length;
+  endfunction
+
+  // Bins for which a window counts as open when the capture decides on the next launch
+  function int unsigned open_length();
+    return chirp ? capture_length() + 512 : win_length;
+  endfunction
+
+  // Chirp fields of header beat 2, bits 57:36
+  function logic [21:0] header_chirp();
+    if (!chirp) return '0;
+    return {10'(comp_bins), 10'(chirp_bins), comp_set, 1'b1};
+  endfunction
+
+  // Launch gate width in serializer bins
+  function int unsigned gate_width();
+    return chirp ? 16 * chirp_bins : gate_bins;
   endfunction
 
   // Fields whose change restarts the high-pass state
@@ -68,9 +109,13 @@ class jd_pulse_cfg;
   endfunction
 
   function string describe();
-    return $sformatf({"period %0d ns offset %0d length %0d L %0d k %0d mode %0d avg %0d shift %0d fade %0d",
-                      " select %0d+%0d*%0d"}, period_ns, win_offset, win_length, gauge, hp_k, out_mode, avg_log2,
-                     out_shift, fade_thresh, trace_start, sel_count(), trace_stride);
+    string text = $sformatf({"period %0d ns offset %0d length %0d L %0d k %0d mode %0d avg %0d shift %0d fade %0d",
+                             " select %0d+%0d*%0d"}, period_ns, win_offset, win_length, gauge, hp_k, out_mode,
+                            avg_log2, out_shift, fade_thresh, trace_start, sel_count(), trace_stride);
+    if (chirp)
+      text = {text, $sformatf(" chirp f0 %0d rate %0d bins %0d comp bins %0d set %0d shift %0d", chirp_f0, chirp_rate,
+                              chirp_bins, comp_bins, comp_set, comp_shift)};
+    return text;
   endfunction
 endclass
 
@@ -100,6 +145,14 @@ class jd_expected;
 
   // Window bin of each trace sample
   int unsigned sel[];
+
+  // Chirp mode: error bound of a stored sample in LSB per part, overranged and clamped bins whose flag the
+  // model cannot decide, and the whole-window count of clamped bins
+  real sample_tolerance;
+  int unsigned ovr_slack;
+  int unsigned win_ovr_slack;
+  int unsigned win_sat;
+  int unsigned win_sat_slack;
 endclass
 
 typedef class jd_front_model;
@@ -149,6 +202,21 @@ class jd_ref_model;
 
   // Bins of the last pulse left unsettled by an increment change
   int unsigned unsettled_bins;
+
+  // Compressor model of chirp mode, shared with the environment that writes its sets
+  jd_comp_model comp;
+
+  // RMS difference per part between the design's bin samples and this model's ahead of the compressor, in LSB,
+  // and the multiple of the propagated RMS that bounds a compressed sample
+  real front_rms = 0.35;
+  real comp_sigmas = 6.0;
+
+  // Last compressed pulse: error bound per part, and per bin whether the overrange or clamp flag is undecided
+  // and whether a part is clamped
+  real comp_error;
+  bit comp_ovr_unsure[];
+  bit comp_sat[];
+  bit comp_sat_unsure[];
 
   function new(jd_front_model front);
     this.front = front;
@@ -218,16 +286,90 @@ class jd_ref_model;
 
   // Count the first bins of a pulse whose filter samples precede the last increment change up to its c_0
   function int unsigned nco_unsettled();
-    longint distance;
     if (!window_noted) begin
       $error("reference model: pulse without the window timing of the sample path model");
       return 0;
     end
     window_noted = 0;
     follow_reset(window_cycle_r);
+    return unsettled_of_window();
+  endfunction
+
+  static function int unsigned unsettled_of_window();
+    longint distance;
     if (window_change < 0) return 0;
     distance = window_c0 - window_change;
     return distance >= 53 ? 0 : int'((52 - distance) / 2) + 1;
+  endfunction
+
+  // Compress the bins of one chirp-mode pulse in place: the W + C - 1 bins of the capture window become the W
+  // bins of the trace. An unsettled input zeroes every output bin that uses it, and an output bin is overranged
+  // when one of its input bins is or when a part is clamped.
+  function void compress(jd_pulse_cfg cfg, ref real xr[], ref real xi[], ref real yr[], ref real yi[],
+                         ref bit ovr[]);
+    int unsigned length = cfg.win_length;
+    int unsigned inputs = cfg.capture_length();
+    int unsigned unsettled;
+    real in_xr[$], in_xi[$], in_yr[$], in_yi[$];
+    real out_xr[$], out_xi[$], out_yr[$], out_yi[$];
+    real h_re[1024], h_im[1024];
+    real norm = 0.0;
+    bit in_ovr[];
+    if (comp == null) begin
+      $error("reference model: chirp-mode pulse without a compressor model");
+      return;
+    end
+    if (!window_noted) $error("reference model: chirp-mode pulse without the window timing of the sample path model");
+    if (xr.size() != inputs) $error("reference model: %0d input bins for a capture window of %0d", xr.size(), inputs);
+    unsettled = unsettled_of_window();
+
+    // Zero the unsettled inputs, as the downconverter does
+    for (int n = 0; n < int'(inputs); n++) begin
+      bit zero = n < int'(unsettled);
+      in_xr.push_back(zero ? 0.0 : xr[n]);
+      in_xi.push_back(zero ? 0.0 : xi[n]);
+      in_yr.push_back(zero ? 0.0 : yr[n]);
+      in_yi.push_back(zero ? 0.0 : yi[n]);
+    end
+    comp.correlate(int'(cfg.comp_set), int'(cfg.comp_shift), int'(length), int'(cfg.comp_bins), in_xr, in_xi,
+                   out_xr, out_xi);
+    comp.correlate(int'(cfg.comp_set), int'(cfg.comp_shift), int'(length), int'(cfg.comp_bins), in_yr, in_yi,
+                   out_yr, out_yi);
+
+    // Bound the compressed error by the propagated front-end error and the compressor's own 0.5625 LSB
+    comp.reference(int'(cfg.comp_set), h_re, h_im);
+    foreach (h_re[j]) norm += h_re[j] * h_re[j] + h_im[j] * h_im[j];
+    comp_error = 0.5625 + comp_sigmas * front_rms * $sqrt(norm) / (2.0 ** cfg.comp_shift);
+
+    in_ovr = ovr;
+    xr = new[length];
+    xi = new[length];
+    yr = new[length];
+    yi = new[length];
+    ovr = new[length];
+    comp_ovr_unsure = new[length];
+    comp_sat = new[length];
+    comp_sat_unsure = new[length];
+    for (int b = 0; b < int'(length); b++) begin
+      real parts[4];
+      parts = '{out_xr[b], out_xi[b], out_yr[b], out_yi[b]};
+      for (int j = 0; j < int'(cfg.comp_bins) && b + j < int'(inputs); j++) if (in_ovr[b+j]) ovr[b] = 1;
+      if (b < int'(unsettled)) parts = '{0.0, 0.0, 0.0, 0.0};
+
+      // Clamp where the rounded part leaves the symmetric 15-bit range
+      foreach (parts[i]) begin
+        real magnitude = parts[i] < 0.0 ? -parts[i] : parts[i];
+        if (magnitude > 16383.5 - comp_error && magnitude < 16383.5 + comp_error) comp_sat_unsure[b] = 1;
+        if (magnitude > 16383.5) comp_sat[b] = 1;
+        parts[i] = jd_front_model::clamp15(parts[i]);
+      end
+      comp_ovr_unsure[b] = comp_sat_unsure[b] && !ovr[b];
+      if (comp_sat[b]) ovr[b] = 1;
+      xr[b] = parts[0];
+      xi[b] = parts[1];
+      yr[b] = parts[2];
+      yi[b] = parts[3];
+    end
   endfunction
 
   static function real magnitude(real a, real b, real c, real d);
@@ -274,6 +416,7 @@ class jd_ref_model;
       yi[b] = 0.0;
     end
     exp.cfg = cfg;
+    exp.sample_tolerance = cfg.chirp ? comp_error : sample_error;
     exp.reinit = armed_fresh || (prev_cfg != null && cfg.geometry_differs(prev_cfg));
     exp.hp_reset = prev_cfg != null && cfg.filter_differs(prev_cfg);
     exp.after_refused = after_refused;
@@ -299,6 +442,7 @@ class jd_ref_model;
     // Demodulate every bin against its record
     for (int b = 0; b < int'(length); b++) begin
       real zr, zi, mag, step_real;
+      bit faded_for_sure;
       hit[b] = !exp.reinit && !after_refused && !(b < stream_bad.size() && stream_bad[b]);
       bin_stream[b] = !exp.reinit && !hit[b];
       if (!hit[b]) begin
@@ -312,18 +456,23 @@ class jd_ref_model;
         mag = $sqrt(zr * zr + zi * zi);
 
         // Allow the phase target or, on weak bins, the angle that the sample rounding can turn
-        e[b] = 2.0 * sample_error * 1.4142135623730951 * 65536.0 / 6.283185307179586 *
+        e[b] = 2.0 * exp.sample_tolerance * 1.4142135623730951 * 65536.0 / 6.283185307179586 *
             (1.0 / (magnitude(xr[b], xi[b], yr[b], yi[b]) + 1.0e-9) +
              1.0 / (magnitude(rec_xr[b], rec_xi[b], rec_yr[b], rec_yi[b]) + 1.0e-9));
         if (e[b] < step_peak_lsb) e[b] = step_peak_lsb;
         e[b] += 1.0;
         faded[b] = (mag == 0.0) || (mag < real'(cfg.fade_thresh));
+
+        // Decide a bin far below the threshold as faded in chirp mode whatever its step, because a faded bin holds
+        // its phase
+        faded_for_sure = mag == 0.0 || mag < real'(cfg.fade_thresh) * (1.0 - fade_margin);
         if (cfg.fade_thresh != 0 && mag >= real'(cfg.fade_thresh) * (1.0 - fade_margin) &&
             mag <= real'(cfg.fade_thresh) * (1.0 + fade_margin))
           now_taint[b] = 1;
         step_real = (mag == 0.0) ? 0.0 : $atan2(zi, zr) * 65536.0 / 6.283185307179586;
         exp.step[b] = step_real;
-        if (32768.0 - (step_real < 0 ? -step_real : step_real) < e[b]) now_taint[b] = 1;
+        if (32768.0 - (step_real < 0 ? -step_real : step_real) < e[b] && !(cfg.chirp && faded_for_sure))
+          now_taint[b] = 1;
         if (faded[b]) begin
           step[b] = 0;
         end else begin
@@ -408,6 +557,11 @@ class jd_ref_model;
       if (bin_faded[b]) exp.win_faded++;
       if (bin_faded_slack[b]) exp.win_faded_slack++;
       if (ovr[b]) exp.win_ovr++;
+      if (cfg.chirp) begin
+        if (comp_ovr_unsure[b]) exp.win_ovr_slack++;
+        if (comp_sat[b]) exp.win_sat++;
+        if (comp_sat_unsure[b]) exp.win_sat_slack++;
+      end
     end
 
     // Count the selected bins for the trailer
@@ -422,6 +576,7 @@ class jd_ref_model;
       if (bin_faded_slack[b]) exp.faded_slack++;
       if (exp.dont_care[b]) exp.invalid_slack++;
       if (ovr[b]) exp.ovr++;
+      if (cfg.chirp && comp_ovr_unsure[b]) exp.ovr_slack++;
     end
 
     // Keep the current samples for the next pulse

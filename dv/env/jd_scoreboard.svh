@@ -51,6 +51,8 @@ class jd_scoreboard;
     if (tr.start != cfg.trace_start || tr.stride != cfg.trace_stride)
       error($sformatf("%s: header selection start %0d stride %0d, expected %0d and %0d", who, tr.start, tr.stride,
                       cfg.trace_start, cfg.trace_stride));
+    if (tr.chirp != cfg.header_chirp())
+      error($sformatf("%s: header chirp fields 0x%06h, expected 0x%06h", who, tr.chirp, cfg.header_chirp()));
     if (tr.count != length || tr.samples.size() != length) begin
       error($sformatf("%s: %0d samples, expected %0d", who, tr.samples.size(), length));
       return;
@@ -121,7 +123,8 @@ class jd_scoreboard;
                       exp.other_invalid, exp.invalid_slack));
     if (!in_slack(tr.faded, exp.faded, exp.faded_slack))
       error($sformatf("%s: faded %0d, expected %0d (slack %0d)", who, tr.faded, exp.faded, exp.faded_slack));
-    if (tr.ovr != exp.ovr) error($sformatf("%s: overranged %0d, expected %0d", who, tr.ovr, exp.ovr));
+    if (!in_slack(tr.ovr, exp.ovr, exp.ovr_slack))
+      error($sformatf("%s: overranged %0d, expected %0d (slack %0d)", who, tr.ovr, exp.ovr, exp.ovr_slack));
   endfunction
 
   static function bit in_slack(int unsigned got, int unsigned want, int unsigned slack);

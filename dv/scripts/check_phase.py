@@ -2,6 +2,7 @@
 """Check the sample path and the demodulated phase against float64 on exported stimulus."""
 
 import argparse
+import os
 import sys
 
 import numpy as np
@@ -13,6 +14,9 @@ HB2 = [41373, -12891, 6747, -3903, 2275, -1272, 661, -307, 120, -35]
 STEP_RMS_TARGET = 1.0e-3
 STEP_PEAK_TARGET = 4.0e-3
 FADE_MARGIN = 0.03
+COMP_LENGTH = 1024
+COMP_HOP = 512
+COMP_ERROR = 0.5625
 
 
 def halfband(taps):
@@ -48,8 +52,42 @@ def load(dump):
     coef = np.loadtxt(f"{dump}/coef.txt", dtype=np.int64, ndmin=2)
     steps = np.loadtxt(f"{dump}/steps.txt", comments="#", ndmin=2)
     cfg = dict(cycle_r=cycle_r, nco_inc=nco_inc, win_offset=win_offset, win_length=win_length,
-               mf_shift=mf_shift, fade=fade)
+               mf_shift=mf_shift, fade=fade, chirp=False)
+
+    # A chirp-mode export adds the compressor settings and H in memory order
+    if os.path.exists(f"{dump}/chirp.txt"):
+        with open(f"{dump}/chirp.txt") as f:
+            f.readline()
+            fields = f.readline().split()
+            h_mem = np.loadtxt(f, dtype=np.int64, ndmin=2)
+        cfg.update(chirp=True, comp_bins=int(fields[0]), comp_shift=int(fields[1]), front_rms=float(fields[3]),
+                   comp_sigmas=float(fields[4]), h_mem=h_mem[:, 0] + 1j * h_mem[:, 1])
     return start, codes, cfg, launches, coef, steps
+
+
+def reverse10(a):
+    return int(f"{a:010b}"[::-1], 2)
+
+
+def reference(cfg):
+    """Return h_H, the reference that the loaded H stands for."""
+    spectrum = np.array([cfg["h_mem"][reverse10(f)] for f in range(COMP_LENGTH)])
+    return np.fft.ifft(np.conj(spectrum))
+
+
+def compress(x, h_ref, cfg):
+    """Correlate one channel block by block with h_H and scale by 2^-COMP_SHIFT, without rounding."""
+    length = cfg["win_length"]
+    inputs = np.zeros(length + COMP_LENGTH, dtype=complex)
+    inputs[: len(x)] = x
+    href_f = np.conj(np.fft.fft(h_ref))
+    y = np.zeros(length, dtype=complex)
+    for k in range((length - 1) // COMP_HOP + 1):
+        block = inputs[COMP_HOP * k : COMP_HOP * k + COMP_LENGTH]
+        out = np.fft.ifft(np.fft.fft(block) * href_f)
+        count = min(COMP_HOP, length - COMP_HOP * k)
+        y[COMP_HOP * k : COMP_HOP * k + count] = out[:count]
+    return y / 2.0 ** cfg["comp_shift"]
 
 
 def baseband(start, codes, cfg):
@@ -89,7 +127,7 @@ def matched(first_cycle, u, cfg, coef, launch):
     if (c0 - cfg["cycle_r"]) % 2:
         c0 -= 1
     a = p - 8 * c0
-    length = cfg["win_length"]
+    length = cfg["win_length"] + (cfg["comp_bins"] - 1 if cfg["chirp"] else 0)
     b = np.arange(length)
     acc = [np.zeros(length, dtype=complex) for _ in u]
     for t in range(32):
@@ -131,6 +169,15 @@ def main():
     print("running the float64 sample path")
     first_cycle, u = baseband(start, codes, cfg)
     bins = [matched(first_cycle, u, cfg, coef, launches[n]) for n in range(pulses)]
+    tolerance = 2.0
+    if cfg["chirp"]:
+        h_ref = reference(cfg)
+        norm = float(np.sqrt(np.sum(np.abs(h_ref) ** 2)))
+        tolerance = COMP_ERROR + cfg["comp_sigmas"] * cfg["front_rms"] * norm / 2.0 ** cfg["comp_shift"]
+        print(f"compressing {cfg['comp_bins']} taps at COMP_SHIFT {cfg['comp_shift']}, "
+              f"stored-sample tolerance {tolerance:.3f} LSB")
+        bins = [[np.clip(y.real, -16383, 16383) + 1j * np.clip(y.imag, -16383, 16383)
+                 for y in (compress(x, h_ref, cfg) for x in pulse)] for pulse in bins]
 
     # Stored samples of the design against float64
     worst = -np.inf
@@ -141,9 +188,10 @@ def main():
         mag = np.sqrt(np.abs(bins[n][0]) ** 2 + np.abs(bins[n][1]) ** 2)
         for ref, got in ((bins[n][0], design_x), (bins[n][1], design_y)):
             diff = np.maximum(np.abs(got.real - ref.real), np.abs(got.imag - ref.imag))
-            worst = max(worst, (diff - (2.0 + 1e-3 * mag)).max())
+            worst = max(worst, (diff - (tolerance + 1e-3 * mag)).max())
             largest = max(largest, diff.max())
-    print(f"stored samples: largest difference {largest:.3f} LSB, margin to the 2 LSB + 0.1% tolerance {-worst:.3f} LSB")
+    print(f"stored samples: largest difference {largest:.3f} LSB, margin to the {tolerance:.3f} LSB + 0.1% tolerance "
+          f"{-worst:.3f} LSB")
     if worst > 0.0:
         print("FAIL: stored samples differ from the float64 sample path")
         failed = True

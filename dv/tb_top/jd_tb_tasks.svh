@@ -135,6 +135,18 @@
       reg_write(RegTraceCount, cfg.sel_count());
       reg_write(RegTraceStride, cfg.trace_stride);
       reg_write(RegGateBins, cfg.gate_bins);
+      if (cfg.chirp) write_chirp_shadow(cfg);
+    endtask
+
+    // Write the shadow registers of the chirped launch and the compressor
+    task write_chirp_shadow(jd_pulse_cfg cfg);
+      reg_write(RegChirpF0, cfg.chirp_f0);
+      reg_write(RegChirpRate, cfg.chirp_rate);
+      reg_write(RegChirpBins, cfg.chirp_bins);
+      reg_write(RegDacAmp, cfg.dac_amp);
+      reg_write(RegCompBins, cfg.comp_bins);
+      reg_write(RegCompSet, 32'(cfg.comp_set));
+      reg_write(RegCompShift, cfg.comp_shift);
     endtask
 
     // Write a shadow set as drawn, including a trace count of 0
@@ -247,9 +259,9 @@
       check(lead >= 0 && lead <= BinTu, $sformatf("pulse %0d: launch edge %0d ps before its grid time, not within one bin",
                                                 k, (lead * 1000) >>> 32));
       if (arm_launch + k < env.launch_pin.pulses.size())
-        check(env.launch_pin.pulses[arm_launch + k].fall - pin == longint'(cfg.gate_bins),
+        check(env.launch_pin.pulses[arm_launch + k].fall - pin == longint'(cfg.gate_width()),
               $sformatf("pulse %0d: gate %0d bins, expected %0d", k,
-                        env.launch_pin.pulses[arm_launch + k].fall - pin, cfg.gate_bins));
+                        env.launch_pin.pulses[arm_launch + k].fall - pin, cfg.gate_width()));
       check(tr.sec == 48'(edge_ns / 1_000_000_000) && tr.ns == 30'(edge_ns % 1_000_000_000),
             $sformatf("pulse %0d: header time %0d s %0d ns, edge at the pin %0d ns", k, tr.sec, tr.ns, edge_ns));
       check(longint'(tr.residual) >= residual - 1 && longint'(tr.residual) <= residual + 1,
@@ -261,7 +273,6 @@
     task check_pulse(int unsigned k, jd_trace tr, jd_pulse_cfg cfg, ref bit stream_bad[],
                                output jd_expected exp, output real xr[], output real xi[], output real yr[],
                                output real yi[], input jd_pulse_cfg next_cfg = null);
-      bit ovr[];
       longint launch_pos = env.launch_pin.rises[arm_launch + k] - longint'(env.ser_latency);
 
       // Note this launch and the next one before the pulse is modelled
@@ -269,9 +280,12 @@
         void'(env.front.note_launch(cfg, launch_pos));
         void'(env.front.note_launch(next_cfg, env.launch_pin.rises[arm_launch + k + 1] - longint'(env.ser_latency)));
       end
-      env.front.run(cfg, launch_pos, env.adc_log_start, env.adc_log_x, env.adc_log_y, xr, xi, yr, yi, ovr);
+      exp = env.model_launch(cfg, launch_pos, stream_bad);
+      xr = env.bin_xr;
+      xi = env.bin_xi;
+      yr = env.bin_yr;
+      yi = env.bin_yi;
       launch_core.push_back(launch_pos);
-      exp = env.model.run_pulse(cfg, xr, xi, yr, yi, ovr, stream_bad);
       model_log.push_back(exp);
       if (tr == null) begin
         $display("[%0d] pulse %0d: no trace, modelled only", env.cycle, k);
@@ -328,6 +342,7 @@
                                           ref real yr[], ref real yi[], jd_expected exp, ref bit stream_bad[],
                                           output int unsigned bad);
       int unsigned length = exp.cfg.win_length;
+      real tolerance = exp.cfg.chirp ? exp.sample_tolerance : SampleTolerance;
       tag_t tag0 = recs[0].rec[0].tag;
       bad = 0;
       for (int b = 0; b < int'(length); b++) begin
@@ -348,7 +363,7 @@
           real diff = got[i] - want[i];
           real mag = $sqrt(xr[b] * xr[b] + xi[b] * xi[b] + yr[b] * yr[b] + yi[b] * yi[b]);
           if (diff < 0) diff = -diff;
-          if (diff > SampleTolerance + 1.0e-3 * mag) begin
+          if (diff > tolerance + 1.0e-3 * mag) begin
             bad++;
             if (bad <= 3)
               check(0, $sformatf("pulse %0d bin %0d: stored sample %0d is %0.1f, model %0.2f", n, b, i, got[i],

@@ -5,7 +5,7 @@
       logic [31:0] data;
       reset_block(8);
       reg_expect(RegId, IdValue);
-      reg_expect(RegVersion, 32'h0001_0000);
+      reg_expect(RegVersion, 32'h0001_0001);
       reg_expect(RegStatus, 32'h1, 32'h1);
       reg_write(RegIrqEnable, 32'h00AA_5501);
       reg_expect(RegIrqEnable, 32'h00AA_5501, 32'h01FF_FFFF);
