@@ -108,6 +108,7 @@ module jd_control (
   logic shadow_hit;
   logic addend_hit;
   logic latency_hit;
+  logic dac_latency_hit;
   logic step_hit;
   logic step_zero;
   logic loop_en;
@@ -117,6 +118,11 @@ module jd_control (
   logic arm_refuse;
   logic step_busy;
   logic coef_set_in_use;
+  logic [HAddrWidth:0] h_addr;
+  logic [CompSets-1:0] comp_set_busy;
+  logic h_set_in_use;
+  logic mode_refuse;
+  logic chirp;
   logic [4:0] cmd_bits;
   logic [NumCounters-1:0][CountWidth-1:0] count;
   reg_data_t count_data;
@@ -126,6 +132,7 @@ module jd_control (
   reg_data_t write_bits;
   logic [4:0] cmd;
   logic shadow_write;
+  logic mode_write;
   logic enable_clear;
   logic cancel;
   logic [NumCounters-1:0] counter_event;
@@ -144,6 +151,7 @@ module jd_control (
   logic apply_pending;
   logic arm_busy;
   logic active_mf_set;
+  logic active_comp_set;
   logic [15:0] apply_status;
   logic applied;
   logic rejected;
@@ -201,6 +209,9 @@ module jd_control (
     fixed_data[RdStatus][9] = active_mf_set;
     fixed_data[RdStatus][10] = step_busy;
     fixed_data[RdStatus][11] = servo_status_i.dac_busy;
+    fixed_data[RdStatus][12] = chirp;
+    fixed_data[RdStatus][13] = active_comp_set;
+    fixed_data[RdStatus][15:14] = comp_set_busy;
     fixed_data[RdIrqStatus] = 32'(irq_status_q);
     fixed_data[RdApplyStatus] = 32'(apply_status);
     fixed_data[RdPulseIndexLo] = sched_status_i.pulse_index[31:0];
@@ -219,6 +230,7 @@ module jd_control (
     fixed_data[RdTpErrY] = cap_status_i.tp_err_y;
     fixed_data[RdCoefAddr] = 32'(coef_addr_q);
     fixed_data[RdWriteRefusal] = 32'(write_refusal_q);
+    fixed_data[RdHAddr] = 32'(h_addr);
   end
 
   // Select the read data with an AND-OR tree
@@ -245,6 +257,11 @@ module jd_control (
       && (coef_addr_q[CoefIndexWidth] == active_mf_set
       || (launched_valid_q && coef_addr_q[CoefIndexWidth] == launched_set_q));
 
+  // Refuse a compressor coefficient into a set that a pulse can still read, and a mode change
+  // while a pulse can still be in the sample path
+  assign h_set_in_use = comp_set_busy[h_addr[HAddrWidth]];
+  assign mode_refuse = rw_q[RwCtrl][0] || !idle_q;
+
   // Find writes that must be refused
   always_comb begin
     shadow_hit = 1'b0;
@@ -258,13 +275,14 @@ module jd_control (
   // the addend of a step in progress
   assign addend_hit = rw_hit[RwAddendNs] || rw_hit[RwAddendFrac];
   assign latency_hit = rw_hit[RwSerLatency] || rw_hit[RwDesLatency];
+  assign dac_latency_hit = rw_hit[RwDacLatency];
   assign step_hit = fixed_hit[RdCmd] && cmd_bits[CmdStep];
   assign step_zero = rw_q[RwStepNs] == '0 && rw_q[RwStepFrac] == '0;
   assign loop_en = rw_q[RwServoCtrl][0];
   assign timing_frozen = sched_status_i.armed || arm_busy || arm_wait_q;
 
   always_comb begin
-    timing_refusal.armed = (addend_hit || latency_hit) && timing_frozen;
+    timing_refusal.armed = (addend_hit || latency_hit || dac_latency_hit) && timing_frozen;
     timing_refusal.loop_en = loop_en && (addend_hit || latency_hit || rw_hit[RwRefInterval]
         || (step_hit && !step_zero));
     timing_refusal.step_busy = (addend_hit || step_hit) && step_busy;
@@ -274,7 +292,9 @@ module jd_control (
       || |timing_refusal
       || (fixed_hit[RdCmd] && arm_refuse)
       || (fixed_hit[RdCoefData] && (apply_pending || coef_set_in_use))
-      || (shadow_hit && apply_pending);
+      || (shadow_hit && apply_pending)
+      || (fixed_hit[RdHDataQ] && (apply_pending || h_set_in_use))
+      || (rw_hit[RwLaunchMode] && mode_refuse);
 
   // Register the setup decode for the access cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -356,7 +376,9 @@ module jd_control (
     end
   end
 
-  assign shadow_write = write_en && addr_q >= AddrShadowFirst && addr_q <= AddrShadowLast;
+  assign shadow_write = write_en && ((addr_q >= AddrShadowFirst && addr_q <= AddrShadowLast)
+      || (addr_q >= AddrChirpShadowFirst && addr_q <= AddrChirpShadowLast));
+  assign mode_write = write_en && addr_q == AddrLaunchMode;
   assign enable_clear = write_en && addr_q == AddrCtrl && pstrb_i[0] && !pwdata_i[0]
       && rw_q[RwCtrl][0];
   assign cancel = enable_clear || cmd[CmdDisarm];
@@ -381,6 +403,26 @@ module jd_control (
       end
     end
   end
+
+  // Write compressor coefficients and track the busy sets
+  jd_ctrl_comp u_comp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(rw_q[RwCtrl][0]),
+      .idle_i(idle_q),
+      .active_set_i(active_comp_set),
+      .launch_valid_i(launch_i.valid),
+      .comp_busy_i(comp_busy_i),
+      .addr_write_i(write_en && addr_q == AddrHAddr),
+      .addr_bits_i(write_bits[HAddrWidth:0]),
+      .addr_mask_i(byte_mask[HAddrWidth:0]),
+      .data_write_i(write_en && addr_q == AddrHDataQ),
+      .data_i_i(rw_q[RwHDataI][HCoefWidth-1:0]),
+      .data_q_i(pwdata_i[HCoefWidth-1:0]),
+      .h_addr_o(h_addr),
+      .set_busy_o(comp_set_busy),
+      .h_wr_o(h_wr_o)
+  );
 
   // Take the launched pulse's set from the newest ring entry, which the launch always names
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -440,6 +482,13 @@ module jd_control (
     shadow.trace_count = rw_q[RwTraceCount][LenWidth-1:0];
     shadow.trace_stride = rw_q[RwTraceStride][LenWidth-1:0];
     shadow.gate_bins = rw_q[RwGateBins][9:0];
+    shadow.chirp_f0 = signed'(rw_q[RwChirpF0]);
+    shadow.chirp_rate = signed'(rw_q[RwChirpRate]);
+    shadow.chirp_bins = rw_q[RwChirpBins][ChirpBinsWidth-1:0];
+    shadow.dac_amp = rw_q[RwDacAmp][DacAmpWidth-1:0];
+    shadow.comp_bins = rw_q[RwCompBins][CompBinsWidth-1:0];
+    shadow.comp_set = rw_q[RwCompSet][0];
+    shadow.comp_shift = rw_q[RwCompShift][CompShiftWidth-1:0];
   end
 
   // Sequence APPLY, ARM and the ring
@@ -449,6 +498,8 @@ module jd_control (
       .shadow_i(shadow),
       .round_trip_ns_i(rw_q[RwRoundTripNs][PeriodNsWidth-1:0]),
       .shadow_write_i(shadow_write),
+      .launch_mode_i(launch_regs_o.launch_mode),
+      .mode_write_i(mode_write),
       .apply_i(cmd[CmdApply]),
       .arm_i(cmd[CmdArm]),
       .arm_reject_i(access && pwrite_i && arm_refuse_q),
@@ -462,6 +513,7 @@ module jd_control (
       .apply_pending_o(apply_pending),
       .arm_busy_o(arm_busy),
       .active_mf_set_o(active_mf_set),
+      .active_comp_set_o(active_comp_set),
       .apply_status_o(apply_status),
       .applied_o(applied),
       .rejected_o(rejected),
@@ -479,7 +531,7 @@ module jd_control (
     counter_event[CntDropped] = stream_events_i.dropped;
     counter_event[CntBerr] = stream_events_i.berr;
     counter_event[CntFade] = demod_events_i.fade;
-    counter_event[CntOverrange] = cap_events_i.ovr_bin;
+    counter_event[CntOverrange] = chirp ? comp_events_i.ovr_bin : cap_events_i.ovr_bin;
     counter_event[CntHostLost] = packer_events_i.host_lost;
     counter_event[CntTraceSkipped] = packer_events_i.trace_skipped;
     counter_event[CntLaunchSkipped] = sched_events_i.launch_skipped;
@@ -493,6 +545,7 @@ module jd_control (
     counter_event[CntLockLost] = servo_events_i.lock_lost;
     counter_event[CntRefReturn] = servo_events_i.ref_return;
     counter_event[CntWinOverlap] = cap_events_i.win_overlap;
+    counter_event[CntCompSat] = comp_events_i.sat_bin;
   end
 
   // Clear a counter on any write to it
@@ -514,7 +567,7 @@ module jd_control (
   );
 
   // Map events onto interrupt sources
-  assign idle_now = !rw_q[RwCtrl][0] && cap_idle_i && stream_idle_i && packer_idle_i;
+  assign idle_now = !rw_q[RwCtrl][0] && cap_idle_i && comp_idle_i && stream_idle_i && packer_idle_i;
 
   always_comb begin
     irq_event = '0;
@@ -533,7 +586,7 @@ module jd_control (
     irq_event[IrqTraceSkipped] = packer_events_i.trace_skipped;
     irq_event[IrqLaunchSkipped] = sched_events_i.launch_skipped;
     irq_event[IrqFade] = demod_events_i.fade;
-    irq_event[IrqOverrange] = cap_events_i.ovr_bin;
+    irq_event[IrqOverrange] = chirp ? comp_events_i.ovr_bin : cap_events_i.ovr_bin;
     irq_event[IrqRefLoss] = servo_events_i.ref_loss;
     irq_event[IrqGlitch] = servo_events_i.glitch;
     irq_event[IrqDoubled] = servo_events_i.doubled;
@@ -546,6 +599,7 @@ module jd_control (
     irq_event[IrqTsNew] = servo_events_i.ts_new;
     irq_event[IrqRefReturn] = servo_events_i.ref_return;
     irq_event[IrqWinOverlap] = cap_events_i.win_overlap;
+    irq_event[IrqCompSat] = comp_events_i.sat_bin;
   end
 
   // Clear on a written 1, but let a new event win
@@ -621,6 +675,13 @@ module jd_control (
   assign coef_wr_o = coef_wr_q;
 
   always_comb begin
+    launch_regs_o.launch_mode = launch_mode_e'(rw_q[RwLaunchMode][0]);
+    launch_regs_o.dac_latency = rw_q[RwDacLatency][DacLatencyWidth-1:0];
+  end
+
+  assign chirp = launch_regs_o.launch_mode == LAUNCH_CHIRP;
+
+  always_comb begin
     tb_regs_o.addend.ns = rw_q[RwAddendNs][AddendNsWidth-1:0];
     tb_regs_o.addend.frac = rw_q[RwAddendFrac];
     tb_regs_o.ref_interval = rw_q[RwRefInterval][NsWidth-1:0];
@@ -672,7 +733,7 @@ module jd_control (
 
   assign addend_write = write_en && (addr_q == AddrAddendNs || addr_q == AddrAddendFrac);
   assign timing_write = addend_write || (write_en && (addr_q == AddrSerLatency
-      || addr_q == AddrDesLatency));
+      || addr_q == AddrDesLatency || addr_q == AddrDacLatency));
   assign loop_step = cmd[CmdStep] && loop_en;
 
   `JD_CTRL_ASSERT(a_ready_held, pready_o |=> pready_o)
@@ -685,8 +746,9 @@ module jd_control (
   `JD_CTRL_ASSERT(a_irq_level, irq_o == |(irq_status_q & rw_q[RwIrqEnable][NumIrqs-1:0]))
   `JD_CTRL_ASSERT(a_shadow_frozen, apply_pending |-> !shadow_write)
   `JD_CTRL_ASSERT(a_timing_frozen, timing_write |-> !sched_status_i.armed)
-  `JD_CTRL_ASSERT(a_loop_rates_held, timing_write || (write_en && addr_q == AddrRefInterval)
-                                     |-> !loop_en)
+  `JD_CTRL_ASSERT(a_loop_rates_held, (timing_write && addr_q != AddrDacLatency)
+                                     || (write_en && addr_q == AddrRefInterval) |-> !loop_en)
+  `JD_CTRL_ASSERT(a_mode_static, mode_write |-> !$past(enable_o) && $past(idle_q))
   `JD_CTRL_ASSERT(a_loop_whole_seconds, loop_step |-> step_zero)
   `JD_CTRL_ASSERT(a_step_addend_held, addend_write |-> !$past(step_busy))
   `JD_CTRL_ASSERT(a_refusal_refused, access && pwrite_i && |refusal_q |-> pslverr_o)
@@ -696,8 +758,5 @@ module jd_control (
   `JD_CTRL_ASSERT(a_idle_outside_drain, !enable_o && !drain_q |=> idle_q)
 
   `undef JD_CTRL_ASSERT
-
-  assign launch_regs_o = '0;
-  assign h_wr_o = '0;
 
 endmodule

@@ -91,9 +91,25 @@ package jd_ctrl_pkg;
   // Event counters, one word each from this address
   localparam reg_addr_t AddrCounterBase = 12'h200;
 
+  // Chirped launch and pulse compression
+  localparam reg_addr_t AddrChirpF0 = 12'h300;
+  localparam reg_addr_t AddrChirpRate = 12'h304;
+  localparam reg_addr_t AddrChirpBins = 12'h308;
+  localparam reg_addr_t AddrDacAmp = 12'h30C;
+  localparam reg_addr_t AddrCompBins = 12'h310;
+  localparam reg_addr_t AddrCompSet = 12'h314;
+  localparam reg_addr_t AddrCompShift = 12'h318;
+  localparam reg_addr_t AddrChirpShadowFirst = AddrChirpF0;
+  localparam reg_addr_t AddrChirpShadowLast = AddrCompShift;
+  localparam reg_addr_t AddrLaunchMode = 12'h340;
+  localparam reg_addr_t AddrDacLatency = 12'h344;
+  localparam reg_addr_t AddrHAddr = 12'h348;
+  localparam reg_addr_t AddrHDataI = 12'h34C;
+  localparam reg_addr_t AddrHDataQ = 12'h350;
+
   // Identification
   localparam reg_data_t IdValue = 32'h4A44_4153;
-  localparam reg_data_t VersionValue = 32'h0001_0000;
+  localparam reg_data_t VersionValue = 32'h0001_0001;
 
   // Registers read outside the read-write table
   typedef enum logic [4:0] {
@@ -119,10 +135,12 @@ package jd_ctrl_pkg;
     RdTpErrY = 5'd19,
     RdCoefAddr = 5'd20,
     RdCoefData = 5'd21,
-    RdWriteRefusal = 5'd22
+    RdWriteRefusal = 5'd22,
+    RdHAddr = 5'd23,
+    RdHDataQ = 5'd24
   } fixed_reg_e;
 
-  localparam int unsigned NumFixed = 23;
+  localparam int unsigned NumFixed = 25;
 
   localparam reg_addr_t FixedAddr[NumFixed] = '{
       AddrId,
@@ -147,12 +165,15 @@ package jd_ctrl_pkg;
       AddrTpErrY,
       AddrCoefAddr,
       AddrCoefData,
-      AddrWriteRefusal
+      AddrWriteRefusal,
+      AddrHAddr,
+      AddrHDataQ
   };
 
   // The ones that accept writes, all others are read only
   localparam logic [NumFixed-1:0] FixedWritable = NumFixed'(
-      (1 << RdCmd) | (1 << RdIrqStatus) | (1 << RdCoefAddr) | (1 << RdCoefData));
+      (1 << RdCmd) | (1 << RdIrqStatus) | (1 << RdCoefAddr) | (1 << RdCoefData) | (1 << RdHAddr)
+      | (1 << RdHDataQ));
 
   // Command bits
   localparam int unsigned CmdApply = 0;
@@ -178,6 +199,10 @@ package jd_ctrl_pkg;
   localparam jd_pkg::len_t TraceCountReset = 18'd131_072;
   localparam jd_pkg::len_t TraceStrideReset = 18'd1;
   localparam logic [9:0] GateBinsReset = 10'd43;
+  localparam logic [jd_pkg::ChirpBinsWidth-1:0] ChirpBinsReset = 10'd64;
+  localparam logic [jd_pkg::DacAmpWidth-1:0] DacAmpReset = 13'd4096;
+  localparam logic [jd_pkg::CompBinsWidth-1:0] CompBinsReset = 10'd64;
+  localparam logic [jd_pkg::CompShiftWidth-1:0] CompShiftReset = 5'd16;
 
   // Other reset values
   localparam logic [jd_pkg::AddendNsWidth-1:0] AddendNsReset = 4'd1;
@@ -201,6 +226,7 @@ package jd_ctrl_pkg;
   localparam int unsigned MinHpK = 4;
   localparam int unsigned MaxHpK = 16;
   localparam int unsigned MaxAvgLog2 = 4;
+  localparam int unsigned MinCompShift = 10;
 
   // Check pipeline depth, from a settled shadow set to a registered verdict
   localparam int unsigned CheckLatency = 3;
@@ -241,10 +267,11 @@ package jd_ctrl_pkg;
     CntLockGained = 5'd18,
     CntLockLost = 5'd19,
     CntRefReturn = 5'd20,
-    CntWinOverlap = 5'd21
+    CntWinOverlap = 5'd21,
+    CntCompSat = 5'd22
   } counter_e;
 
-  localparam int unsigned NumCounters = 22;
+  localparam int unsigned NumCounters = 23;
 
   // Interrupt sources
   typedef enum logic [4:0] {
@@ -274,10 +301,11 @@ package jd_ctrl_pkg;
     IrqIdle = 5'd23,
     IrqTsNew = 5'd24,
     IrqRefReturn = 5'd25,
-    IrqWinOverlap = 5'd26
+    IrqWinOverlap = 5'd26,
+    IrqCompSat = 5'd27
   } irq_e;
 
-  localparam int unsigned NumIrqs = 27;
+  localparam int unsigned NumIrqs = 28;
 
   // Plain read-write registers
   typedef enum logic [5:0] {
@@ -328,10 +356,20 @@ package jd_ctrl_pkg;
     RwTrimYGain = 6'd44,
     RwTpCtrl = 6'd45,
     RwServoShift = 6'd46,
-    RwServoFreq = 6'd47
+    RwServoFreq = 6'd47,
+    RwChirpF0 = 6'd48,
+    RwChirpRate = 6'd49,
+    RwChirpBins = 6'd50,
+    RwDacAmp = 6'd51,
+    RwCompBins = 6'd52,
+    RwCompSet = 6'd53,
+    RwCompShift = 6'd54,
+    RwLaunchMode = 6'd55,
+    RwDacLatency = 6'd56,
+    RwHDataI = 6'd57
   } rw_reg_e;
 
-  localparam int unsigned NumRw = 48;
+  localparam int unsigned NumRw = 58;
 
   typedef struct packed {
     reg_addr_t addr;
@@ -343,7 +381,7 @@ package jd_ctrl_pkg;
   // Address, writable bits, reset value and shadow flag of each register
   localparam rw_desc_t RwTable[NumRw] = '{
       '{AddrCtrl, 32'h0000_0001, 32'h0, 1'b0},
-      '{AddrIrqEnable, 32'h07FF_FFFF, 32'h0, 1'b0},
+      '{AddrIrqEnable, 32'h0FFF_FFFF, 32'h0, 1'b0},
       '{AddrPeriodNs, 32'h00FF_FFFF, 32'(PeriodNsReset), 1'b1},
       '{AddrPeriodFrac, 32'hFFFF_FFFF, 32'h0, 1'b1},
       '{AddrRoundTripNs, 32'h00FF_FFFF, 32'h0, 1'b1},
@@ -389,7 +427,17 @@ package jd_ctrl_pkg;
       '{AddrTrimYGain, 32'h0000_FFFF, 32'(TrimGainReset), 1'b0},
       '{AddrTpCtrl, 32'h0000_0003, 32'h0, 1'b0},
       '{AddrServoShift, 32'h000F_1F1F, ServoShiftReset, 1'b0},
-      '{AddrServoFreq, 32'h001F_FFFF, 32'h0, 1'b0}
+      '{AddrServoFreq, 32'h001F_FFFF, 32'h0, 1'b0},
+      '{AddrChirpF0, 32'hFFFF_FFFF, 32'h0, 1'b1},
+      '{AddrChirpRate, 32'hFFFF_FFFF, 32'h0, 1'b1},
+      '{AddrChirpBins, 32'h0000_03FF, 32'(ChirpBinsReset), 1'b1},
+      '{AddrDacAmp, 32'h0000_1FFF, 32'(DacAmpReset), 1'b1},
+      '{AddrCompBins, 32'h0000_03FF, 32'(CompBinsReset), 1'b1},
+      '{AddrCompSet, 32'h0000_0001, 32'h0, 1'b1},
+      '{AddrCompShift, 32'h0000_001F, 32'(CompShiftReset), 1'b1},
+      '{AddrLaunchMode, 32'h0000_0001, 32'h0, 1'b0},
+      '{AddrDacLatency, 32'h0000_003F, 32'h0, 1'b0},
+      '{AddrHDataI, 32'h0003_FFFF, 32'h0, 1'b0}
   };
 
 endpackage

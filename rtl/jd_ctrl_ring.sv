@@ -6,28 +6,31 @@ module jd_ctrl_ring
   import jd_pkg::*;
   import jd_ctrl_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  cfg_t                          shadow_i,
-    input  logic      [PeriodNsWidth-1:0] round_trip_ns_i,
-    input  logic                          shadow_write_i,
-    input  logic                          apply_i,
-    input  logic                          arm_i,
-    input  logic                          arm_reject_i,
-    input  logic                          cancel_i,
-    input  logic                          launch_valid_i,
-    input  ring_idx_t                     launch_idx_i,
-    input  logic                          sched_arm_refused_i,
-    output ring_t                         ring_o,
-    output ring_idx_t                     ring_cur_idx_o,
-    output logic                          sched_arm_o,
-    output logic                          apply_pending_o,
-    output logic                          arm_busy_o,
-    output logic                          active_mf_set_o,
-    output logic      [             15:0] apply_status_o,
-    output logic                          applied_o,
-    output logic                          rejected_o,
-    output logic                          arm_refused_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  cfg_t                             shadow_i,
+    input  logic         [PeriodNsWidth-1:0] round_trip_ns_i,
+    input  logic                             shadow_write_i,
+    input  launch_mode_e                     launch_mode_i,
+    input  logic                             mode_write_i,
+    input  logic                             apply_i,
+    input  logic                             arm_i,
+    input  logic                             arm_reject_i,
+    input  logic                             cancel_i,
+    input  logic                             launch_valid_i,
+    input  ring_idx_t                        launch_idx_i,
+    input  logic                             sched_arm_refused_i,
+    output ring_t                            ring_o,
+    output ring_idx_t                        ring_cur_idx_o,
+    output logic                             sched_arm_o,
+    output logic                             apply_pending_o,
+    output logic                             arm_busy_o,
+    output logic                             active_mf_set_o,
+    output logic                             active_comp_set_o,
+    output logic         [             15:0] apply_status_o,
+    output logic                             applied_o,
+    output logic                             rejected_o,
+    output logic                             arm_refused_o
 );
 
 `ifndef SYNTHESIS
@@ -76,6 +79,7 @@ module jd_ctrl_ring
   jd_ctrl_check u_check (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .launch_mode_i(launch_mode_i),
       .cfg_i(shadow_i),
       .round_trip_ns_i(round_trip_ns_i),
       .last_cfg_i(last_cfg_q),
@@ -90,7 +94,7 @@ module jd_ctrl_ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
-    end else if (shadow_write_i || ring_write) begin
+    end else if (shadow_write_i || mode_write_i || ring_write) begin
       settle_q <= '0;
     end else if (!settled) begin
       settle_q <= settle_q + 1'b1;
@@ -217,6 +221,7 @@ module jd_ctrl_ring
   assign apply_pending_o = apply_pending_q;
   assign arm_busy_o = arm_pending_q || sched_arm_q;
   assign active_mf_set_o = last_cfg_q.mf_set;
+  assign active_comp_set_o = last_cfg_q.comp_set;
   assign apply_status_o = {
     arm_reason_q, 2'b00, arm_ref_q, arm_ok_q, apply_reason_q, 2'b00, apply_rej_q, apply_ok_q
   };

@@ -17,7 +17,7 @@
 #define JD_WRITE_REFUSAL_OFFSET 0x028u
 
 #define JD_ID_VALUE 0x4A444153u
-#define JD_VERSION_VALUE 0x00010000u
+#define JD_VERSION_VALUE 0x00010001u
 
 #define JD_CTRL_ENABLE (1u << 0)
 
@@ -39,6 +39,10 @@
 #define JD_STATUS_ACTIVE_MF_SET (1u << 9)
 #define JD_STATUS_STEP_BUSY (1u << 10)
 #define JD_STATUS_DAC_BUSY (1u << 11)
+#define JD_STATUS_LAUNCH_MODE (1u << 12)
+#define JD_STATUS_ACTIVE_COMP_SET (1u << 13)
+#define JD_STATUS_COMP_BUSY_SHIFT 14u
+#define JD_STATUS_COMP_BUSY_MASK (0x3u << 14)
 
 /* Cycles the units stay idle after ENABLE is cleared before STATUS.IDLE is set */
 #define JD_IDLE_HOLD_CYCLES 512u
@@ -93,7 +97,8 @@
 #define JD_IRQ_TS_NEW (1u << 24)
 #define JD_IRQ_REF_RETURN (1u << 25)
 #define JD_IRQ_WIN_OVERLAP (1u << 26)
-#define JD_IRQ_ALL 0x07FFFFFFu
+#define JD_IRQ_COMP_SAT (1u << 27)
+#define JD_IRQ_ALL 0x0FFFFFFFu
 
 /* Shadow configuration */
 #define JD_PERIOD_NS_OFFSET 0x040u
@@ -338,9 +343,74 @@
 #define JD_CNT_LOCK_LOST_OFFSET 0x24Cu
 #define JD_CNT_REF_RETURN_OFFSET 0x250u
 #define JD_CNT_WIN_OVERLAP_OFFSET 0x254u
+#define JD_CNT_COMP_SAT_OFFSET 0x258u
 #define JD_CNT_FIRST_OFFSET JD_CNT_LATE_OFFSET
-#define JD_CNT_COUNT 22u
+#define JD_CNT_COUNT 23u
 #define JD_CNT_MAX 0xFFFFFFFFu
+
+/* Chirped launch and pulse compression, shadow registers */
+#define JD_CHIRP_F0_OFFSET 0x300u
+#define JD_CHIRP_RATE_OFFSET 0x304u
+#define JD_CHIRP_BINS_OFFSET 0x308u
+#define JD_DAC_AMP_OFFSET 0x30Cu
+#define JD_COMP_BINS_OFFSET 0x310u
+#define JD_COMP_SET_OFFSET 0x314u
+#define JD_COMP_SHIFT_OFFSET 0x318u
+#define JD_CHIRP_SHADOW_FIRST_OFFSET JD_CHIRP_F0_OFFSET
+#define JD_CHIRP_SHADOW_LAST_OFFSET JD_COMP_SHIFT_OFFSET
+
+#define JD_CHIRP_F0_MASK 0xFFFFFFFFu
+#define JD_CHIRP_F0_RESET 0u
+#define JD_CHIRP_RATE_MASK 0xFFFFFFFFu
+#define JD_CHIRP_RATE_RESET 0u
+#define JD_CHIRP_BINS_MASK 0x000003FFu
+#define JD_CHIRP_BINS_RESET 64u
+#define JD_DAC_AMP_MASK 0x00001FFFu
+#define JD_DAC_AMP_RESET 4096u
+#define JD_COMP_BINS_MASK 0x000003FFu
+#define JD_COMP_BINS_RESET 64u
+#define JD_COMP_SET_MASK 0x00000001u
+#define JD_COMP_SET_RESET 0u
+#define JD_COMP_SHIFT_MASK 0x0000001Fu
+#define JD_COMP_SHIFT_RESET 16u
+
+/* Chirped launch and pulse compression, static registers */
+#define JD_LAUNCH_MODE_OFFSET 0x340u
+#define JD_DAC_LATENCY_OFFSET 0x344u
+#define JD_H_ADDR_OFFSET 0x348u
+#define JD_H_DATA_I_OFFSET 0x34Cu
+#define JD_H_DATA_Q_OFFSET 0x350u
+
+#define JD_LAUNCH_MODE_MASK 0x00000001u
+#define JD_LAUNCH_MODE_RESET 0u
+#define JD_DAC_LATENCY_MASK 0x0000003Fu
+#define JD_DAC_LATENCY_RESET 0u
+#define JD_H_ADDR_MASK 0x000007FFu
+#define JD_H_ADDR_RESET 0u
+#define JD_H_DATA_I_MASK 0x0003FFFFu
+#define JD_H_DATA_I_RESET 0u
+#define JD_H_DATA_Q_MASK 0x0003FFFFu
+
+#define JD_LAUNCH_MODE_GATE 0u
+#define JD_LAUNCH_MODE_CHIRP 1u
+
+#define JD_H_ADDR_INDEX_SHIFT 0u
+#define JD_H_ADDR_INDEX_MASK (0x3FFu << 0)
+#define JD_H_ADDR_SET (1u << 10)
+
+/* Chirp and compression limits, checked by APPLY and ARM in chirp mode */
+#define JD_MIN_CHIRP_BINS 16u
+#define JD_MAX_CHIRP_BINS 512u
+#define JD_MIN_COMP_BINS 16u
+#define JD_MAX_COMP_BINS 512u
+#define JD_MIN_COMP_SHIFT 10u
+#define JD_MAX_COMP_SHIFT 31u
+#define JD_MAX_SWEEP_OFFSET 0x18000000u
+#define JD_COMP_HOP_BINS 512u
+#define JD_MAX_DAC_AMP 8191u
+#define JD_MAX_DAC_LATENCY 63u
+#define JD_H_COEFS_PER_SET 1024u
+#define JD_H_COEF_MAX 131071
 
 /* Trace frames on the stream port */
 #define JD_TRACE_MAGIC 0xDA5Cu

@@ -148,7 +148,7 @@ Rules
 
 APPLY and ARM check the following in chirp mode, in addition to the checks of the registers section.
 
-* Window: (WIN_OFFSET + 4·(WIN_LENGTH + COMP_BINS + 512) + 4)·15 ≤ 16·PERIOD_NS, instead of the gate-mode window check. The window, its look-ahead and one hop of margin fit in the period. Reported as the window check.
+* Window: WIN_LENGTH follows the length rule of the registers section, and (WIN_OFFSET + 4·(WIN_LENGTH + COMP_BINS + 512) + 4)·15 ≤ 16·PERIOD_NS replaces the gate-mode inequality. The window, its look-ahead and one hop of margin fit in the period. Reported as the window check.
 * Field range: CHIRP_BINS and COMP_BINS from 16 to 512, COMP_SHIFT from 10 to 31, and a sweep that starts and ends within ±0x1800_0000 (±100 MHz) of the carrier: abs(CHIRP_F0) ≤ 0x1800_0000 and abs(64·CHIRP_F0 + CHIRP_RATE·CHIRP_BINS) ≤ 64·0x1800_0000. Reported as the field range check.
 
 In chirp mode a pulse is also reinitialized when its CHIRP_F0, CHIRP_RATE, CHIRP_BINS, COMP_BINS or COMP_SET differs from the previous pulse.

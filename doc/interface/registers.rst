@@ -259,7 +259,7 @@ The checks are:
 #. Trace selection: TRACE_COUNT ≥ 1, TRACE_STRIDE ≥ 1 and TRACE_START + (TRACE_COUNT - 1)·TRACE_STRIDE < WIN_LENGTH.
 #. Field range: GAUGE from 1 to 256, HP_K 0 or 4 to 16, OUT_MODE at most 2, AVG_LOG2 at most 4, GATE_BINS from 43 to 854.
 
-The margin is needed because launches fall on the serializer grid. The spacing of two launches is the period less up to one serializer bin, and a window can open only at a bin slot, so a window exactly as long as the period could overlap the next one and make the capture ignore that launch. With the margin, windows of the full length stay apart for time base addends up to about 7 ppm above nominal. The reset values of the shadow set pass every check.
+The margin is needed because launches fall on the serializer grid. The spacing of two launches is the period less up to one serializer bin, and a window can open only at a bin slot, so a window exactly as long as the period could overlap the next one and make the capture ignore that launch. With the margin, windows of the full length stay apart for time base addends up to about 7 ppm above nominal. The reset values of the shadow set pass every check in gate mode. In chirp mode the reset window with its look-ahead and hop needs a PERIOD_NS of at least 493,684.
 
 A set that passes is applied, APPLY_STATUS reports it and IRQ APPLIED is set. A set that fails leaves the configuration in force, APPLY_STATUS gives the failed checks and IRQ REJECTED is set. Either way APPLY_PENDING clears.
 
@@ -293,7 +293,7 @@ Address  Name            Type    Reset        Fields
 0x344    DAC_LATENCY     RW      0x0          [5:0] external DAC latency in DAC samples, 0 to 63
 0x348    H_ADDR          RW      0x0          [10] set, [9:0] address
 0x34C    H_DATA_I        RW      0x0          [17:0] signed I part, staged for the next H_DATA_Q write
-0x350    H_DATA_Q        W       n/a          [17:0] signed Q part. A write stores {H_DATA_I, Q} at H_ADDR and increments H_ADDR[9:0], wrapping within the set.
+0x350    H_DATA_Q        W       n/a          [17:0] signed Q part, taken whatever ``pstrb_i`` holds. A write stores {H_DATA_I, Q} at H_ADDR and increments H_ADDR[9:0], wrapping within the set.
 =======  ==============  ======  ===========  ==============================================================
 
 LAUNCH_MODE, DAC_LATENCY and the H registers are not shadowed. In gate mode the shadow fields above are captured but only DAC_AMP is used. A write to LAUNCH_MODE is refused with PSLVERR unless ENABLE is 0 and STATUS.IDLE is 1, as they stand in the setup cycle. A write to DAC_LATENCY is refused while STATUS.ARMED is 1 or an ARM is in progress, and it loads the ARMED bit of WRITE_REFUSAL like the other latency registers. H_DATA_Q reads 0, and H_DATA_I reads back its staged value. Bits of H_DATA_I and H_DATA_Q above bit 17 are ignored, and the 18-bit values are signed.

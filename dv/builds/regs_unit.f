@@ -3,6 +3,7 @@ rtl/jd_ctrl_pkg.sv
 rtl/jd_ctrl_counters.sv
 rtl/jd_ctrl_check.sv
 rtl/jd_ctrl_ring.sv
+rtl/jd_ctrl_comp.sv
 rtl/jd_control.sv
 +incdir+dv/tb_regs
 dv/tb_regs/jd_regs_dpi.c

@@ -19,7 +19,7 @@ module jd_cov_control_mon (
   localparam logic [11:0] RegApplyStatus = 12'h01C;
   localparam logic [11:0] RegPeriodNs = 12'h040;
   localparam logic [11:0] RegPeriodFrac = 12'h044;
-  localparam int IrqSources = 27;
+  localparam int IrqSources = 28;
 
   covergroup cg_apply_reject with function sample(logic [3:0] apply_reason, logic [3:0] arm_reason, bit arm);
     cp_apply_period: coverpoint apply_reason[0] iff (!arm) {bins rejected = {1};}
@@ -62,6 +62,7 @@ module jd_cov_control_mon (
       bins ts_new = {24};
       bins ref_return = {25};
       bins win_overlap = {26};
+      bins comp_sat = {27};
     }
   endgroup
 

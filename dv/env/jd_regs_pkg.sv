@@ -143,7 +143,7 @@ package jd_regs_pkg;
   localparam int unsigned IrqIdle = 23;
   localparam int unsigned IrqWinOverlap = 26;
   localparam int unsigned IrqCompSat = 27;
-  localparam logic [31:0] IrqMask = 32'h07FF_FFFF;
+  localparam logic [31:0] IrqMask = 32'h0FFF_FFFF;
 
   localparam logic [31:0] IdValue = 32'h4A44_4153;
 

@@ -12,3 +12,9 @@ regs_unit_TOP := tb_regs_unit
 regs_unit_VFLAGS := -O0 -CFLAGS -O0
 
 $(call test_run,regs_unit,regs_unit,+seed=5)
+
+# Chirp and compression registers, their refusals, checks, busy sets and counters
+$(call test_run,regs_unit_chirp_regs,regs_unit,+seed=21 +test=chirp_regs)
+$(call test_run,regs_unit_chirp_checks,regs_unit,+seed=22 +test=chirp_checks)
+$(call test_run,regs_unit_comp_sets,regs_unit,+seed=23 +test=comp_sets)
+$(call test_run,regs_unit_comp_counters,regs_unit,+seed=24 +test=comp_counters)

@@ -26,6 +26,11 @@ module tb_regs_unit;
   cap_events_t cap_events = '0;
   logic cap_idle = 1'b1;
   coef_wr_t coef_wr;
+  launch_regs_t launch_regs;
+  h_wr_t h_wr;
+  logic [CompSets-1:0] comp_busy = '0;
+  logic comp_idle = 1'b1;
+  comp_events_t comp_events = '0;
   demod_events_t demod_events = '0;
   stream_events_t stream_events = '0;
   logic stream_idle = 1'b1;
@@ -66,6 +71,11 @@ module tb_regs_unit;
       .cap_events_i(cap_events),
       .cap_idle_i(cap_idle),
       .coef_wr_o(coef_wr),
+      .launch_regs_o(launch_regs),
+      .h_wr_o(h_wr),
+      .comp_busy_i(comp_busy),
+      .comp_idle_i(comp_idle),
+      .comp_events_i(comp_events),
       .demod_events_i(demod_events),
       .stream_events_i(stream_events),
       .stream_idle_i(stream_idle),
@@ -87,14 +97,19 @@ module tb_regs_unit;
 
   `include "tb_regs_checks.svh"
   `include "tb_regs_unit.svh"
+  `include "tb_regs_chirp.svh"
 
   // Run the test
   initial begin
     int unsigned seed;
+    string test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "unit";
     void'($urandom(seed));
-    $display("tb_regs_unit: seed %0d, %0d registers in the header", seed, jd_reg_count());
-    run_unit();
+    $display("tb_regs_unit: test %s, seed %0d, %0d registers in the header", test, seed,
+             jd_reg_count());
+    if (test == "unit") run_unit();
+    else run_chirp(test);
     if (jd_lookup_errors() != 0) fail("header lookups failed");
     $display("tb_regs_unit: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");

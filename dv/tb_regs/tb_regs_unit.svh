@@ -738,7 +738,7 @@ typedef struct {
   string irq;
 } source_t;
 
-source_t sources[26] = '{
+source_t sources[27] = '{
   '{"CNT_LATE", "JD_IRQ_LATE"},
   '{"CNT_SKIPPED", "JD_IRQ_SKIPPED"},
   '{"CNT_STALE", "JD_IRQ_STALE"},
@@ -764,7 +764,8 @@ source_t sources[26] = '{
   '{"CNT_LOCK_LOST", "JD_IRQ_LOCK_LOST"},
   '{"", "JD_IRQ_TS_NEW"},
   '{"CNT_REF_RETURN", "JD_IRQ_REF_RETURN"},
-  '{"CNT_WIN_OVERLAP", "JD_IRQ_WIN_OVERLAP"}
+  '{"CNT_WIN_OVERLAP", "JD_IRQ_WIN_OVERLAP"},
+  '{"CNT_COMP_SAT", "JD_IRQ_COMP_SAT"}
 };
 
 // Set or clear one event strobe
@@ -796,6 +797,7 @@ task automatic set_event(int source, logic value);
     23: servo_events.ts_new = value;
     24: servo_events.ref_return = value;
     25: cap_events.win_overlap = value;
+    26: comp_events.sat_bin = value;
     default: fail("no such event source");
   endcase
 endtask
