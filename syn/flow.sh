@@ -5,7 +5,7 @@ stage=${1:?usage: flow.sh synth|pnr [output folder]}
 out=$(realpath -m "${2:-build/syn}")
 units="jd_adc_capture jd_dc_mixer jd_dc_hb1 jd_dc_hb2 jd_dc_mf_8taps jd_phase_demod_1stage
   jd_state_streamer jd_gauge_filter jd_trace_packer jd_time_base jd_pps_servo jd_pulse_scheduler
-  jd_control"
+  jd_control jd_chirp_gen jd_pc_fft_64"
 cores=${NUM_CORES:-4}
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
