@@ -8,17 +8,19 @@ package jd_pc_pkg;
   localparam int unsigned FwdFrac = 6;
 
   // Inverse engine words
-  localparam int unsigned InvInWidth = 32;
-  localparam int unsigned InvOutWidth = 42;
-  localparam int unsigned InvFrac = 8;
+  localparam int unsigned InvInWidth = 36;
+  localparam int unsigned InvOutWidth = 46;
+  localparam int unsigned InvFrac = 12;
 
   // Twiddles
   localparam int unsigned TwWidth = 24;
   localparam int unsigned TwFrac = 22;
   localparam int unsigned TwMaxLength = 1024;
 
-  // Engine pipeline. A butterfly wider than SplitWidth adds over two cycles.
-  localparam int unsigned SplitWidth = 34;
+  // Engine pipeline. A butterfly wider than SplitWidth adds over two cycles. The inverse
+  // engine's first butterfly closes its loop through one sample, which leaves no cycle for a
+  // split add, so its 37-bit word still adds in one cycle.
+  localparam int unsigned SplitWidth = 37;
   localparam int unsigned FetchLatency = 2;
   localparam int unsigned CmulLatency = 3;
   localparam int unsigned RotateLatency = FetchLatency + CmulLatency;

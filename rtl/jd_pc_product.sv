@@ -190,8 +190,8 @@ module jd_pc_product
     im_full_q <= {im_high_q + SumWidth'(im_low_q >>> HalfWidth), im_low_q[HalfWidth-1:0]};
   end
 
-  // Z has 8 fraction bits where the product has 6, so the scale of 2^-(S + 10) is a shift by
-  // S + 8. Shift by one less, keeping the floor, then add one half and drop the last bit.
+  // Z has 12 fraction bits where the product has 6, so the scale of 2^-(S + 10) is a shift by
+  // S + 4. Shift by one less, keeping the floor, then add one half and drop the last bit.
   logic [5:0] amount;
   full_t re_shifted;
   full_t im_shifted;

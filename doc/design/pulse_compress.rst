@@ -14,7 +14,7 @@ jd_pc_blocks          Input staging, input block memory, feed sequencer of the f
 jd_pc_queue           Small flop queue, used for the block settings and for the pulse events
 jd_pc_hmem            The two H sets, one macro each, write port and registered read
 jd_pc_spec            H addressing, X delay, both spectral products, settings per block, last H read
-jd_pc_product         X·H of one channel, scale by 2^-(S + 10), round half up to 8 fraction bits
+jd_pc_product         X·H of one channel, scale by 2^-(S + 10), round half up to 12 fraction bits
 jd_pc_outbuf          Rounding of the inverse outputs, pairing, output buffer macro, registered read
 jd_pc_round           Round half to even and symmetric 15-bit clamp of one part
 jd_pc_flags           Overrange and unsettled window flags, flag ring
@@ -43,14 +43,14 @@ Element m enters the forward engines            1,031 + m
 Forward output element a = m, H read of a       2,085 + m
 Operands of the spectral product                2,087 + m
 Z enters the inverse engines                    2,093 + m
-Inverse output element m                        3,155 + m
-Rounded 15-bit result of element m              3,158 + m
-Pair of elements m - 1 and m written (m odd)    3,158 + m
+Inverse output element m                        3,156 + m
+Rounded 15-bit result of element m              3,159 + m
+Pair of elements m - 1 and m written (m odd)    3,160 + m
 Output buffer and flag reads of bin 512k + m    3,324 + 2m
 Bin 512k + m on ``pc_o``                        3,328 + 2m
 ==============================================  ============================
 
-The forward latency of 1,054 cycles and the inverse latency of 1,062 come from ``jd_pc_pkg``, and every other figure follows from them and from the stage counts in ``jd_pc_sched_pkg``. For bin b = 0 the budget is 1,031 cycles to the engine input, 1,054 in the forward engine, 8 in the H read and the spectral product, 1,062 in the inverse engine, 3 in the rounding, 166 in the output buffer and 4 in the read and output registers, which add up to D. Bin 512k + m waits 166 + m cycles in the output buffer, because the inverse engine gives a block's outputs at one per cycle and the output takes one per slot. If the engine latencies change, the unit adds one register before the output buffer when needed to keep the buffer's writes off its read parity, and elaboration fails if the output buffer can no longer hold a hop.
+The forward latency of 1,054 cycles and the inverse latency of 1,063 come from ``jd_pc_pkg``, and every other figure follows from them and from the stage counts in ``jd_pc_sched_pkg``. The two latencies add up to an odd number, so one register is placed after the rounding to keep the output buffer's writes off its read parity. For bin b = 0 the budget is 1,031 cycles to the engine input, 1,054 in the forward engine, 8 in the H read and the spectral product, 1,063 in the inverse engine, 3 in the rounding, 1 in the parity register, 164 in the output buffer and 4 in the read and output registers, which add up to D. Bin 512k + m waits 164 + m cycles in the output buffer, because the inverse engine gives a block's outputs at one per cycle and the output takes one per slot. If the engine latencies change, the parity register is kept or dropped as the sum needs, and elaboration fails if the output buffer can no longer hold a hop.
 
 All time stamps use a 12-bit free-running cycle counter, because no wait in the unit exceeds D.
 
@@ -70,21 +70,21 @@ Flag ring     1 × 256x64     Window flags of the last 2,048 input slots, 32 slo
 
 The input memory is addressed by arrival slot. Bin 0 of a pulse is placed at the first address of lane 0 at or after the current slot (half the cycle count), and bin n at that address plus n, so every four bins of a pulse share a word and every read of the feed takes one aligned word per four elements. Because the address follows the arrival time, an address is written again only after at least 2,042 cycles, while a bin is read for the last time at most 1,028 cycles after it was written. The four bins of a word are collected in a staging register and written together, and the last word of a pulse is written at its eop. Elements past bin W + C - 2 are fed as zero.
 
-The output buffer is addressed by m/2, so block k + 1 writes a word 349 cycles or more after block k has read it. The flag ring is addressed by arrival slot and collects 32 slots in a staging register, which is written like an input word after its last slot or the pulse's eop. Two pulses never share a word, so the slots that no bin filled are never read. An entry is read at most 3,293 cycles after its bin arrived, and its word is written again 4,034 cycles or more after that.
+The output buffer is addressed by m/2, so block k + 1 writes a word 351 cycles or more after block k has read it. The flag ring is addressed by arrival slot and collects 32 slots in a staging register, which is written like an input word after its last slot or the pulse's eop. Two pulses never share a word, so the slots that no bin filled are never read. An entry is read at most 3,293 cycles after its bin arrived, and its word is written again 4,034 cycles or more after that.
 
 The H sets hold 36 of the 39 bits in the lower 1,024 words of their macros, which is the smallest shape that reads one coefficient per cycle. Each set has its own macro, so a write to one set never waits for a read of the other.
 
 Spectral product
 ----------------
 
-Each part of X is split into a signed upper half and an unsigned lower half of 16 bits, so each channel uses eight 17 by 18-bit multipliers (``jd_dc_mul``, two stages each) instead of four of 32 by 18 bits. The halves are summed with their signs in one stage and joined in the next, with one add of 36 bits per stage. The exact product of 50 bits is then shifted right by S + 7, keeping the floor, and the last stage adds one and drops the lowest bit, which rounds half up to the 8 fraction bits of Z. X carries 6 fraction bits and Z 8, so the scale of 2^-(S + 10) is a shift by S + 8. Assertions check that the shifted product fits 33 bits and that Z fits 32.
+Each part of X is split into a signed upper half and an unsigned lower half of 16 bits, so each channel uses eight 17 by 18-bit multipliers (``jd_dc_mul``, two stages each) instead of four of 32 by 18 bits. The halves are summed with their signs in one stage and joined in the next, with one add of 36 bits per stage. The exact product of 50 bits is then shifted right by S + 3, keeping the floor, and the last stage adds one and drops the lowest bit, which rounds half up to the 12 fraction bits of Z. X carries 6 fraction bits and Z 12, so the scale of 2^-(S + 10) is a shift by S + 4. The rounding stage increments a 37-bit word, which is a shorter carry path than an add of two 37-bit words. Assertions check that the shifted product fits 37 bits and that Z fits 36.
 
 The settings of a block (set, shift and whether it is the pulse's last block) are pushed into a four-entry queue when its feed starts and taken when its first element leaves the forward engine. At most two blocks are in the forward engine at once.
 
 Output
 ------
 
-The inverse outputs are rounded (ties to even) and clamped to 15 bits before the output buffer, with one clamp bit per bin, so a bin takes 61 bits in the buffer instead of 168. Only outputs 0 to 511 of each block are written, and only bins 0 to W - 1 are read.
+The inverse outputs are rounded (ties to even) and clamped to 15 bits before the output buffer, with one clamp bit per bin, so a bin takes 61 bits in the buffer instead of 184. Only outputs 0 to 511 of each block are written, and only bins 0 to W - 1 are read.
 
 The output sequencer starts a pulse when its entry at the head of the event queue is 3,323 cycles old and then issues one bin every second cycle up to bin W - 1. Each event holds the cycle of bin 0, the ring index, W and C, so the blocks and outputs of two pulses can be in the unit at once without mixing their settings. The queue has four entries, which covers the pulses that can arrive within D at the shortest spacing the window rule allows.
 
