@@ -45,9 +45,12 @@ def rotate(re, im, cos, sin, shift):
 
 
 def model(stream_re, stream_im, length, inverse, frac_bits):
-    """Bit-exact radix-2^2 model: forward decimation in frequency, inverse decimation in time."""
-    re = stream_re.astype(np.int64).copy()
-    im = stream_im.astype(np.int64).copy()
+    """Bit-exact radix-2^2 model: forward decimation in frequency, inverse decimation in time.
+
+    Python integers hold the products, because the inverse parts times the twiddles pass 64 bits.
+    """
+    re = stream_re.astype(object)
+    im = stream_im.astype(object)
     pairs = int(math.log2(length)) // 2
     in_frac = frac_bits if inverse else 0
     frac = in_frac
