@@ -94,7 +94,7 @@ package tb_pc_fft_pkg;
       this.in_frac = inverse ? frac_bits : 0;
       this.latency = latency;
       part_max = (longint'(1) << (in_width - 1)) - 1;
-      // The inverse engine takes the compressor's products, which stay within 2^30
+      // The inverse engine takes the compressor's products, which stay a quarter below its input range
       magnitude_max = inverse ? $pow(2.0, real'(in_width) - 2.0) :
           Sqrt2 * $pow(2.0, real'(in_width) - 1.0);
     endfunction
