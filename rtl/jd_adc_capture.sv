@@ -10,25 +10,27 @@
 // The reset also disables the assertions
 // verilator lint_off SYNCASYNCNET
 module jd_adc_capture (
-    input  logic                                                             clk_i,
-    input  logic                                                             rst_ni,
-    input  logic                [jd_pkg::AdcLanes-1:0][jd_pkg::AdcWidth-1:0] adc_x_i,
-    input  logic                [jd_pkg::AdcLanes-1:0][jd_pkg::AdcWidth-1:0] adc_y_i,
-    input  jd_pkg::cap_regs_t                                                cap_regs_i,
-    input  jd_pkg::launch_regs_t                                             launch_regs_i,
-    input  jd_pkg::ring_t                                                    ring_i,
-    input  jd_pkg::launch_t                                                  launch_i,
-    output jd_pkg::adc_beat_t                                                adc_o,
-    output jd_pkg::cap_desc_t                                                cap_desc_o,
-    output jd_pkg::cap_status_t                                              cap_status_o,
-    output jd_pkg::cap_events_t                                              cap_events_o,
-    output logic                                                             idle_o
+    input  logic                                                              clk_i,
+    input  logic                                                              rst_ni,
+    input  logic                 [jd_pkg::AdcLanes-1:0][jd_pkg::AdcWidth-1:0] adc_x_i,
+    input  logic                 [jd_pkg::AdcLanes-1:0][jd_pkg::AdcWidth-1:0] adc_y_i,
+    input  jd_pkg::cap_regs_t                                                 cap_regs_i,
+    input  jd_pkg::launch_regs_t                                              launch_regs_i,
+    input  jd_pkg::ring_t                                                     ring_i,
+    input  jd_pkg::launch_t                                                   launch_i,
+    output jd_pkg::adc_beat_t                                                 adc_o,
+    output jd_pkg::cap_desc_t                                                 cap_desc_o,
+    output jd_pkg::cap_status_t                                               cap_status_o,
+    output jd_pkg::cap_events_t                                               cap_events_o,
+    output logic                                                              idle_o
 );
 
   import jd_pkg::*;
 
   localparam int unsigned DelayWidth = OffsetWidth + 3;
   localparam int unsigned WaitWidth = DelayWidth - SerBinWidth;
+  localparam int unsigned GuardWidth = 11;
+  localparam logic [GuardWidth-1:0] GuardCycles = GuardWidth'(2 * CompHop);
 
   logic [AdcLanes-1:0][AdcWidth-1:0] x_raw_q;
   logic [AdcLanes-1:0][AdcWidth-1:0] y_raw_q;
@@ -44,6 +46,9 @@ module jd_adc_capture (
   ring_idx_t pending_ring_q;
   len_t pending_length_q;
   ring_idx_t latest_ring_q;
+  logic chirp;
+  len_t launch_length;
+  logic [GuardWidth-1:0] guard_q;
 
   logic first_q;
   logic open_q;
@@ -76,6 +81,7 @@ module jd_adc_capture (
   logic tp_error_x;
   logic tp_error_y;
   logic tp_error_q;
+  logic unused;
 
   // Register the converter words
   always_ff @(posedge clk_i) begin
@@ -137,6 +143,12 @@ module jd_adc_capture (
       + DelayWidth'({1'b1, launch_q.ser_bin});
 
   assign live_launch = launch_q.valid && ring_i[launch_q.ring_idx].cfg.win_length != '0;
+
+  // Add the compressor's look-ahead bins in chirp mode
+  assign chirp = launch_regs_i.launch_mode == LAUNCH_CHIRP;
+  assign launch_length = chirp ? ring_i[launch_q.ring_idx].cfg.win_length
+      + len_t'(ring_i[launch_q.ring_idx].cfg.comp_bins) - 1'b1
+      : ring_i[launch_q.ring_idx].cfg.win_length;
   assign take_launch = live_launch && (!pending_q || start);
   assign refuse_launch = live_launch && pending_q && !start;
 
@@ -159,7 +171,7 @@ module jd_adc_capture (
         wait_q <= delay[DelayWidth-1:SerBinWidth];
         phase_low_q <= delay[SerBinWidth-1:0];
         pending_ring_q <= launch_q.ring_idx;
-        pending_length_q <= ring_i[launch_q.ring_idx].cfg.win_length;
+        pending_length_q <= launch_length;
       end else if (start) begin
         pending_q <= 1'b0;
       end else if (pending_q) begin
@@ -171,7 +183,7 @@ module jd_adc_capture (
   // Open the window at the slot that holds its start, or drop it while the
   // previous window is still open
   assign start = pending_q && first_q && (wait_q <= WaitWidth'(1));
-  assign overlap = start && open_q;
+  assign overlap = start && (open_q || (chirp && guard_q != '0));
   assign start_align = {wait_q[0], phase_low_q};
 
   always_comb begin
@@ -191,6 +203,17 @@ module jd_adc_capture (
       side.ring_idx = ring_q;
       side.sop = !first_q && sop_hold_q;
       side.eop = first_q ? (left_q == len_t'(1)) : eop_hold_q;
+    end
+  end
+
+  // Keep the compressor's hop after a chirp-mode window closed for the overlap check
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_q <= '0;
+    end else if (chirp && open_q && !first_q && eop_hold_q) begin
+      guard_q <= GuardCycles;
+    end else if (guard_q != '0) begin
+      guard_q <= guard_q - 1'b1;
     end
   end
 
@@ -272,12 +295,14 @@ module jd_adc_capture (
           tp_err_y: tp_count_y
       };
   assign idle_o = idle_q;
+  assign unused = ^launch_regs_i.dac_latency;
 
   // Assertions
   `JD_CAP_ASSERT(one_sop_per_window_a, open_q && side.sop |-> sop_hold_q)
   `JD_CAP_ASSERT(start_on_time_a, pending_q && wait_q == '0 |-> first_q)
   `JD_CAP_ASSERT(sideband_in_window_a, (adc_o.side.sop || adc_o.side.eop) |-> adc_o.side.win)
   `JD_CAP_ASSERT(sop_two_cycles_a, $rose(adc_o.side.sop) |=> adc_o.side.sop ##1 !adc_o.side.sop)
+  `JD_CAP_ASSERT(guard_closed_a, chirp && guard_q != '0 |-> !open_q)
 
 endmodule
 

@@ -56,6 +56,7 @@ module jd_pulse_scheduler (
   multiples_t multiples;
   mult_t lead;
   span_t lead_ceil;
+  mult_t ahead;
 
   // Period operand of the current ring entry
   ring_entry_t entry;
@@ -69,6 +70,7 @@ module jd_pulse_scheduler (
 
   // Arming
   logic armed_q;
+  logic live_q;
   logic [3:0] arm_count_q;
   logic [SecWidth-1:0] t0_sec_q;
   logic [NsWidth-1:0] t0_ns_q;
@@ -102,9 +104,17 @@ module jd_pulse_scheduler (
   place_t placement;
 
   // Step handling
+  logic arm_ready;
+  logic notice_take;
+  logic notice_held;
+  step_t notice;
+  logic signed [32:0] held_check;
+  logic signed [32:0] notice_ns;
+  logic notice_reject;
   logic step1_valid_q;
   logic step2_valid_q;
   logic signed [32:0] step1_ns_q;
+  logic signed [32:0] step1_check_q;
   logic step1_sec_ok_q;
   logic step1_carry_q;
   logic [31:0] step1_frac_q;
@@ -117,6 +127,7 @@ module jd_pulse_scheduler (
   span_t alt_q;
   logic alt_taken;
   logic step_reject;
+  logic step_drop;
   logic step_disarm;
 
   // Countdown
@@ -129,6 +140,13 @@ module jd_pulse_scheduler (
   logic [31:0] count_frac;
   logic veto;
   logic launch;
+  logic release_launch;
+  logic [SerBinWidth-1:0] release_bin;
+  logic [IndexWidth-1:0] release_index;
+  logic [7:0] release_whole;
+  logic [31:0] release_frac;
+  logic skip_late;
+  logic [15:0] pulse_bins;
   logic overdue;
   logic index_step;
   logic spacing_ok;
@@ -209,6 +227,17 @@ module jd_pulse_scheduler (
       .addend_i(addend3_q),
       .factor_i(9'(LaunchOutLatencyBins) + {1'b0, tb_regs_i.ser_latency}),
       .product_o(lead)
+  );
+
+  // Scale the addend by the cycles of the arm sequence and the launch lead
+  // The arm loads the count that the gate path needs LaunchLeadCycles later, so every decision,
+  // period read and step check of the countdown comes that many cycles ahead of the gate path.
+  jd_tb_scale u_ahead (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .addend_i(addend3_q),
+      .factor_i(9'((ArmLoadMultiple + LaunchLeadCycles) * SerBins)),
+      .product_o(ahead)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -292,16 +321,11 @@ module jd_pulse_scheduler (
           {lead_carry_q, lead_frac_q} <= {1'b0, snap_q.frac} + {1'b0, lead_ceil.frac};
         end
         5: begin
-          {run_carry_q, run_frac_q} <= {1'b0, lead_frac_q}
-                                       + {1'b0, multiples[ArmLoadMultiple][31:0]};
+          {run_carry_q, run_frac_q} <= {1'b0, lead_frac_q} + {1'b0, ahead[34:3]};
           lead_ns_q <= lead_ceil.ns + $signed({31'd0, lead_carry_q});
         end
         6:
-        sub_ns_q <= lead_ns_q + $signed(
-            32'(multiples[ArmLoadMultiple][MultWidth-1:32])
-        ) + $signed(
-            {31'd0, run_carry_q}
-        );
+        sub_ns_q <= lead_ns_q + $signed(32'(ahead[MultWidth-1:35])) + $signed({31'd0, run_carry_q});
         7: begin
           // Take the borrow of the negated fraction as a missing carry-in
           start_frac_q <= -run_frac_q;
@@ -326,6 +350,7 @@ module jd_pulse_scheduler (
   assign start_value.frac = start_frac_q;
   assign arm_load = (arm_count_q == 4'(ArmSteps)) && !sched_cmd_i.disarm;
   assign arm_done = arm_load && arm_ok_q && !arm_step_q && !step_i.valid && !armed_q;
+  assign arm_ready = (arm_count_q == 4'(ArmSteps)) && arm_ok_q && !arm_step_q && !armed_q;
 
   // Age of the last step notice
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -338,12 +363,34 @@ module jd_pulse_scheduler (
     end
   end
 
+  // Take the step notices a launch lead ahead of the applied steps
+  jd_sched_notice u_notice (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .step_notice_i(step_notice_i),
+      .addend_i(addend3_q),
+      .live_i(live_q),
+      .load_ready_i(arm_ready),
+      .load_i(arm_done),
+      .disarm_i(sched_cmd_i.disarm),
+      .reject_i(step_drop),
+      .take_o(notice_take),
+      .held_o(notice_held),
+      .step_o(notice),
+      .held_check_o(held_check),
+      .reject_o(notice_reject)
+  );
+
+  assign notice_ns = 33'(notice.ns) + ((notice.sec == 48'sd1) ? Billion
+                                     : (notice.sec == -48'sd1) ? -Billion : 33'sd0);
+
   // Turn a step into minus the step and one addend, over three cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step1_valid_q <= 1'b0;
       step2_valid_q <= 1'b0;
       step1_ns_q <= '0;
+      step1_check_q <= '0;
       step1_sec_ok_q <= 1'b0;
       step1_carry_q <= 1'b0;
       step1_frac_q <= '0;
@@ -352,15 +399,15 @@ module jd_pulse_scheduler (
       step2_sec_ok_q <= 1'b0;
       step2_frac_q <= '0;
     end else begin
-      step1_valid_q <= step_i.valid && armed_q && !sched_cmd_i.disarm;
-      step1_sec_ok_q <= (step_i.sec == '0) || (step_i.sec == 48'sd1) || (step_i.sec == -48'sd1);
-      step1_ns_q <= 33'(step_i.ns) + ((step_i.sec == 48'sd1) ? Billion
-                                   : (step_i.sec == -48'sd1) ? -Billion : 33'sd0);
-      {step1_carry_q, step1_frac_q} <= {1'b0, step_i.frac} + {1'b0, addend3_q.frac};
-      step2_valid_q <= step1_valid_q && armed_q && !sched_cmd_i.disarm;
+      step1_valid_q <= notice_take;
+      step1_sec_ok_q <= (notice.sec == '0) || (notice.sec == 48'sd1) || (notice.sec == -48'sd1);
+      step1_ns_q <= notice_ns;
+      step1_check_q <= notice_held ? held_check : notice_ns;
+      {step1_carry_q, step1_frac_q} <= {1'b0, notice.frac} + {1'b0, addend3_q.frac};
+      step2_valid_q <= step1_valid_q && live_q && !sched_cmd_i.disarm;
       step2_sec_ok_q <= step1_sec_ok_q;
       step2_ns_q <= step1_ns_q + $signed({29'd0, addend3_q.ns}) + $signed({32'd0, step1_carry_q});
-      step2_left_q <= 34'(count_ns) - 34'(step1_ns_q);
+      step2_left_q <= 34'(count_ns) - 34'(step1_check_q);
       step2_frac_q <= step1_frac_q;
     end
   end
@@ -370,7 +417,8 @@ module jd_pulse_scheduler (
   // within a few periods of the checked one, far inside the signed 32-bit count.
   assign step_reject = !step2_sec_ok_q || step2_ns_q >= StepLimit || step2_ns_q <= -StepLimit
                        || step2_left_q >= 34'(StepLimit) || step2_left_q <= -34'(StepLimit);
-  assign step_disarm = step2_valid_q && step_reject && !sched_cmd_i.disarm;
+  assign step_drop = step2_valid_q && step_reject && !sched_cmd_i.disarm;
+  assign step_disarm = notice_reject && !sched_cmd_i.disarm;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -378,7 +426,7 @@ module jd_pulse_scheduler (
       alt_fresh_q <= 1'b0;
       alt_q <= '0;
     end else begin
-      if (!armed_q || sched_cmd_i.disarm || step_disarm) begin
+      if (!live_q || sched_cmd_i.disarm || step_drop) begin
         alt_pending_q <= 1'b0;
       end else if (step2_valid_q && !step_reject) begin
         alt_pending_q <= 1'b1;
@@ -400,7 +448,7 @@ module jd_pulse_scheduler (
   ) > 33'(min_spacing_q >>> 3) || ($signed(
       {1'b0, since_q}
   ) == 33'(min_spacing_q >>> 3) && placement.bin >= min_spacing_q[2:0]);
-  assign veto = !armed_q || sched_cmd_i.disarm || (!first_q && (!div_done_q || !spacing_ok));
+  assign veto = !live_q || sched_cmd_i.disarm || (!first_q && (!div_done_q || !spacing_ok));
 
   assign event_op = hit ? launch_op_q : skip_op_q;
 
@@ -437,19 +485,22 @@ module jd_pulse_scheduler (
       .value_frac_o(count_frac)
   );
 
-  assign launch = hit && armed_q && !sched_cmd_i.disarm;
+  assign launch = hit && live_q && !sched_cmd_i.disarm;
 
   // Count a grid point from registers only
   // The index ignores the disarm and arm inputs, because a select from a port ahead of the 48-bit
   // increment fails slow-corner timing. Its value is used only at a launch, and it is held at 0
   // while disarmed, so the result is the same.
   assign overdue = count_ns[31] && !(count_carry && (&count_ns));
-  assign index_step = armed_q && (hit || (overdue && !alt_pending_q));
+  assign index_step = live_q && (hit || (overdue && !alt_pending_q));
 
   // Track the armed state, the grid index and the spacing
+  // The countdown stops at a refused step, and the ports follow in the cycle in which the gate path
+  // would have refused it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q <= 1'b0;
+      live_q <= 1'b0;
       first_q <= 1'b0;
       index_q <= '0;
       since_q <= '0;
@@ -461,6 +512,11 @@ module jd_pulse_scheduler (
       end else if (arm_done) begin
         armed_q <= 1'b1;
       end
+      if (sched_cmd_i.disarm || step_drop) begin
+        live_q <= 1'b0;
+      end else if (arm_done) begin
+        live_q <= 1'b1;
+      end
       if (arm_done) begin
         first_q   <= 1'b1;
         skip_op_q <= launch_op_q;
@@ -469,7 +525,7 @@ module jd_pulse_scheduler (
         skip_op_q <= launch_op_q;
         last_bin_q <= hit_bin;
       end
-      if (!armed_q) begin
+      if (!live_q) begin
         index_q <= '0;
       end else if (index_step) begin
         index_q <= index_q + 1'b1;
@@ -516,13 +572,38 @@ module jd_pulse_scheduler (
     end
   end
 
-  // Build the gate word
+  // Hold each launch for the lead, then hand it to the gate path
+  jd_sched_lead u_lead_hold (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .decide_i(launch),
+      .bin_i(hit_bin),
+      .ring_idx_i(ring_cur_idx_i),
+      .index_i(index_q),
+      .whole_i(count_ns[7:0] + 8'(count_carry)),
+      .frac_i(count_frac),
+      .skip_i(skip && live_q),
+      .disarm_i(sched_cmd_i.disarm),
+      .gen_launch_o(gen_launch_o),
+      .gen_cancel_o(gen_cancel_o),
+      .release_o(release_launch),
+      .release_bin_o(release_bin),
+      .release_index_o(release_index),
+      .release_whole_o(release_whole),
+      .release_frac_o(release_frac),
+      .skip_o(skip_late)
+  );
+
+  // Build the gate word, as long as the chirp in chirp mode
+  assign pulse_bins = (launch_regs_i.launch_mode == LAUNCH_CHIRP)
+                      ? {2'b00, entry.cfg.chirp_bins, 4'b0000} : 16'(entry.cfg.gate_bins);
+
   jd_tb_pulse_word u_gate_word (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .start_i(launch),
-      .bin_i  (hit_bin),
-      .width_i(16'(entry.cfg.gate_bins)),
+      .start_i(release_launch),
+      .bin_i  (release_bin),
+      .width_i(pulse_bins),
       .word_o (gate_word)
   );
 
@@ -537,13 +618,13 @@ module jd_pulse_scheduler (
       stage1_frac_q  <= '0;
       stage1_flags_q <= '0;
     end else begin
-      stage1_valid_q <= launch;
-      if (launch) begin
-        stage1_bin_q <= hit_bin;
+      stage1_valid_q <= release_launch;
+      if (release_launch) begin
+        stage1_bin_q <= release_bin;
         stage1_ring_q <= ring_cur_idx_i;
-        stage1_index_q <= index_q;
-        stage1_whole_q <= count_ns[7:0] + 8'(count_carry);
-        stage1_frac_q <= count_frac;
+        stage1_index_q <= release_index;
+        stage1_whole_q <= release_whole;
+        stage1_frac_q <= release_frac;
         stage1_flags_q <= {servo_status_i.locked, servo_status_i.holdover, servo_status_i.ref_lost};
       end
     end
@@ -562,7 +643,7 @@ module jd_pulse_scheduler (
       launch_o.ser_bin <= stage1_bin_q;
       launch_o.ring_idx <= stage1_ring_q;
       sched_events_o.launched <= stage1_valid_q;
-      sched_events_o.launch_skipped <= skip && armed_q;
+      sched_events_o.launch_skipped <= skip_late && armed_q;
       sched_events_o.step_disarm <= step_disarm;
       sched_events_o.arm_refused <= arm_load && !arm_done;
       sched_status_o.armed <= (armed_q || arm_done) && !sched_cmd_i.disarm && !step_disarm;
@@ -643,18 +724,21 @@ module jd_pulse_scheduler (
   assign unused = ^{
     tb_regs_i.des_latency, tb_regs_i.ref_interval, tb_regs_i.pps_width, servo_status_i, entry,
     div_rem_q[DivisorBits], desc_rest_q[18:0], desc_offset_q[2:0], desc_time2_q.frac,
-    desc_time2_q.ns, desc_time1_q.frac, count_ns[31:8], step_i, multiples[PlaceFirst-1:0]
+    desc_time2_q.ns, desc_time1_q.frac, count_ns[31:8], step_i, multiples[PlaceFirst-1:0],
+    ahead[2:0], launch_regs_i.dac_latency, notice.valid
   };
 
   // Invariants
   `JD_SCHED_ASSERT(a_launch_spacing, !(launch_o.valid && $past(launch_o.valid)))
-  `JD_SCHED_ASSERT(a_launch_armed, launch |-> armed_q)
+  `JD_SCHED_ASSERT(a_launch_armed, launch |-> live_q && armed_q)
+  `JD_SCHED_ASSERT(a_live_armed, live_q |-> armed_q)
+  `JD_SCHED_ASSERT(a_release_armed, release_launch |-> armed_q)
   `JD_SCHED_ASSERT(a_launch_in_range,
                    launch |-> (count_ns[31:4] == '0 || (&count_ns && count_carry)))
   `JD_SCHED_ASSERT(a_skip_not_launch, !(skip && hit))
-  `JD_SCHED_ASSERT(a_index_step, armed_q |-> index_step == (hit || skip))
+  `JD_SCHED_ASSERT(a_index_step, live_q |-> index_step == (hit || skip))
   `JD_SCHED_ASSERT(a_after_launch, $past(launch) |-> !count_ns[31])
-  `JD_SCHED_ASSERT(a_alt_armed, alt_pending_q |-> armed_q)
+  `JD_SCHED_ASSERT(a_alt_armed, alt_pending_q |-> live_q)
   `JD_SCHED_ASSERT(a_step_applied_first, step2_valid_q |-> !alt_pending_q && !step1_valid_q)
   `JD_SCHED_ASSERT(a_alt_prompt, alt_pending_q && !alt_fresh_q && !hit |-> alt_taken)
   `JD_SCHED_ASSERT(a_arm_once, arm_done |-> !armed_q)
@@ -663,8 +747,5 @@ module jd_pulse_scheduler (
   `JD_SCHED_ASSERT(a_start_held, arm_count_q == 4'(ArmSteps - 1) |=> $stable(start_value))
 
   `undef JD_SCHED_ASSERT
-
-  assign gen_launch_o = '0;
-  assign gen_cancel_o = 1'b0;
 
 endmodule

@@ -15,6 +15,7 @@ module jd_tb_step (
     input  jd_tb_pkg::mult_t                       ser_lead_i,
     output logic                                   busy_o,
     output logic                                   early_o,
+    output jd_pkg::step_t                          step_notice_o,
     output jd_pkg::step_t                          step_o,
     output logic                                   x_preload_o,
     output logic                                   x_load_o,
@@ -64,6 +65,7 @@ module jd_tb_step (
   localparam int unsigned AtNewSecHigh = AtNewSecLow + 1;
   localparam int unsigned AtFlags = AtNewSecHigh + 1;
   localparam int unsigned AtNotice = StepLatency - StepNotice - 1;
+  localparam int unsigned AtEarlyNotice = AtNotice - jd_pkg::LaunchLeadCycles;
   localparam int unsigned AtTimeLoad = StepLatency - 1;
 
   logic [SequenceWidth-1:0] count_q;
@@ -329,14 +331,19 @@ module jd_tb_step (
     end
   end
 
-  // Announce the step ahead of the load
+  // Announce the step ahead of the load, and once more a launch lead earlier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_o <= '0;
+      step_notice_o <= '0;
     end else begin
       step_o <= '0;
+      step_notice_o <= '0;
       if (count_q == SequenceWidth'(AtNotice)) begin
         step_o <= request_q;
+      end
+      if (count_q == SequenceWidth'(AtEarlyNotice)) begin
+        step_notice_o <= request_q;
       end
     end
   end
@@ -361,6 +368,9 @@ module jd_tb_step (
 
   // Invariants
   `JD_STEP_ASSERT(a_notice_once, step_o.valid |-> count_q == SequenceWidth'(AtNotice + 1))
+  `JD_STEP_ASSERT(a_early_notice_once,
+                  step_notice_o.valid |-> count_q == SequenceWidth'(AtEarlyNotice + 1))
+  `JD_STEP_ASSERT(a_request_kept, count_q > SequenceWidth'(AtEarlyNotice) |-> $stable(request_q))
   `JD_STEP_ASSERT(a_restart_early, restart_i |-> early_o)
   `JD_STEP_ASSERT(a_start_idle, start_i |-> count_q == '0)
   `JD_STEP_ASSERT(a_ns_in_range,

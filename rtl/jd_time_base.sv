@@ -227,6 +227,7 @@ module jd_time_base (
       .ser_lead_i(ser_lead),
       .busy_o(busy),
       .early_o(early),
+      .step_notice_o(step_notice_o),
       .step_o(step_o),
       .x_preload_o(x_preload),
       .x_load_o(x_load),
@@ -487,7 +488,5 @@ module jd_time_base (
   `JD_TB_ASSERT(a_phase_range, !$past(phase_on_q) || ref_phase_ns_o < $past(phase_interval_q))
 
   `undef JD_TB_ASSERT
-
-  assign step_notice_o = '0;
 
 endmodule

@@ -14,6 +14,24 @@ rtl/jd_dc_hb1.sv
 rtl/jd_dc_hb2.sv
 rtl/jd_dc_mf.sv
 rtl/jd_downconverter.sv
+rtl/jd_pc_pkg.sv
+rtl/jd_pc_twiddle.sv
+rtl/jd_pc_delay.sv
+rtl/jd_pc_cmul.sv
+rtl/jd_pc_fft_rotate.sv
+rtl/jd_pc_fft_stage.sv
+rtl/jd_pc_fft.sv
+rtl/jd_pc_sched_pkg.sv
+rtl/jd_pc_queue.sv
+rtl/jd_pc_blocks.sv
+rtl/jd_pc_hmem.sv
+rtl/jd_pc_product.sv
+rtl/jd_pc_spec.sv
+rtl/jd_pc_round.sv
+rtl/jd_pc_outbuf.sv
+rtl/jd_pc_flags.sv
+rtl/jd_pc_events.sv
+rtl/jd_pc_output.sv
 rtl/jd_pulse_compress.sv
 rtl/jd_demod_pkg.sv
 rtl/jd_demod_cordic.sv
@@ -38,6 +56,8 @@ rtl/jd_servo_mul.sv
 rtl/jd_servo_word.sv
 rtl/jd_servo_fsm.sv
 rtl/jd_pps_servo.sv
+rtl/jd_sched_notice.sv
+rtl/jd_sched_lead.sv
 rtl/jd_pulse_scheduler.sv
 rtl/jd_chirp_pkg.sv
 rtl/jd_chirp_cos_table.sv
@@ -47,5 +67,6 @@ rtl/jd_ctrl_pkg.sv
 rtl/jd_ctrl_counters.sv
 rtl/jd_ctrl_check.sv
 rtl/jd_ctrl_ring.sv
+rtl/jd_ctrl_comp.sv
 rtl/jd_control.sv
 rtl/jd_top.sv

@@ -67,19 +67,34 @@ The PPS countdown runs two cycles ahead of the port and includes SER_LATENCY bin
 Pulse scheduler
 ---------------
 
-The scheduler's countdown holds the time from T(c) to the next grid point less the output lead, (16 + SER_LATENCY)·A/8, rounded up to 2^-32 ns. The lead comes from ``jd_tb_scale``, a shift-and-add multiplier that takes nine cycles and runs continuously, so its product follows a change of its inputs within 20 cycles and is 0 for the first 20 cycles after reset. At a launch the event operand is the period of the current ring entry minus the addend, prepared from the ring in three registered stages. It is also latched as the operand for skipped grid points until the next launch.
+The scheduler decides every launch LaunchLeadCycles = 48 cycles before the gate path of release 1.0 would, so that the chirp generator can start its waveform in time. The countdown therefore runs 48 cycles ahead: in every cycle c it holds the count that the release 1.0 countdown held in cycle c + 48, and its decisions, skips and step checks are those of release 1.0 moved 48 cycles earlier. Everything at the gate port, the launch event, the descriptor, the status and the events is then produced in its release 1.0 cycle from a held copy of the decision, as described under `Launch lead`_.
 
-Arming takes nine steps: the seconds are compared with T and T + 1, the nanosecond difference is formed, the range is checked on it, and the lead, the fraction of T and ten addends (the cycles until the load) are subtracted with one add per stage. The start nanoseconds take the borrow of the negated fraction as a missing carry-in, so one add gives them. In cycle s + 8 eight times the start value plus 8A is registered, and in cycle s + 9 it is placed and loaded. The placement in s + 9 uses the countdown's own comparators, which select the start value in place of the count in that cycle when the scheduler is disarmed. A disarmed countdown is vetoed in every cycle and is reloaded by the arm, so its own verdict is not needed then, and an arm can load only when ``armed`` is 0 in the load cycle. The multiples of s + 8 and s + 9 are the same because ADDEND cannot change during an arm (see the ADDEND rule in the timing section of the interface specification).
+The countdown holds the time from T(c + 48) to the next grid point less the output lead, (16 + SER_LATENCY)·A/8, rounded up to 2^-32 ns. The lead comes from ``jd_tb_scale``, a shift-and-add multiplier that takes nine cycles and runs continuously, so its product follows a change of its inputs within 20 cycles and is 0 for the first 20 cycles after reset. At a launch the event operand is the period of the current ring entry minus the addend, prepared from the ring in three registered stages. It is also latched as the operand for skipped grid points until the next launch.
 
-A step reaches the scheduler seven cycles before the time changes. Over three stages it forms -(Δ + A) and checks the range, and the countdown takes that value as its operand in place of the normal one in cycle J - 4. The countdown runs two cycles ahead of the port, so from cycle J - 3 on its decisions are for words in the stepped time, while the decision made in cycle J - 4 itself still predicts the old count and is for the word of cycle J - 1, which is in the old time. Both are therefore right without any correction. When the old count predicts a launch for cycle J - 3, the operand waits until the cycle after that launch, which is far from any other grid point. The step operand has priority over the period that is added for a passed grid point, so a step that arrives while the count is negative is applied in cycle J - 4 like any other, and the count decides which grid points have passed in the stepped time. The grid index is not advanced in that cycle.
+Arming takes nine steps: the seconds are compared with T and T + 1, the nanosecond difference is formed, the range is checked on it, and the lead, the fraction of T and 58 addends (the ten cycles until the load and the launch lead) are subtracted with one add per stage. The 58 addends come from a second ``jd_tb_scale`` with the constant factor 464 bins, whose product is exact in 2^-32 ns. The start nanoseconds take the borrow of the negated fraction as a missing carry-in, so one add gives them. In cycle s + 8 eight times the start value plus 8A is registered, and in cycle s + 9 it is placed and loaded. The placement in s + 9 uses the countdown's own comparators, which select the start value in place of the count in that cycle when the scheduler is disarmed. A disarmed countdown is vetoed in every cycle and is reloaded by the arm, so its own verdict is not needed then, and an arm can load only when ``armed`` is 0 in the load cycle. The multiples of s + 8 and s + 9 are the same because ADDEND cannot change during an arm (see the ADDEND rule in the timing section of the interface specification).
 
-Steps can follow each other into the countdown while it is still negative, so the range check also looks at the count. In the first of the three stages the unit forms the count less the step's nanoseconds, a 34-bit subtract into a register, and the second stage rejects the step when that value lies outside ±2^30 ns. The count moves by at most three periods between that sample and the cycle that applies the step, and periods are below 2^24 ns, so the count stays well inside its signed 32-bit range.
+The countdown takes its steps from ``step_notice_i``, which the time base gives 55 cycles before the time changes, in cycle J - 55. Over three stages the scheduler forms -(Δ + A) and checks the range, and the countdown takes that value as its operand in place of the normal one in cycle J - 52, which is cycle J - 4 of the gate path. The gate path runs two cycles ahead of the port, so from gate-path cycle J - 3 on its decisions are for words in the stepped time, while the decision of gate-path cycle J - 4 itself still predicts the old count and is for the word of cycle J - 1, which is in the old time. Both are therefore right without any correction. When the old count predicts a launch for that cycle, the operand waits until the cycle after that launch, which is far from any other grid point. The step operand has priority over the period that is added for a passed grid point, so a step that arrives while the count is negative is applied in gate-path cycle J - 4 like any other, and the count decides which grid points have passed in the stepped time. The grid index is not advanced in that cycle.
+
+Steps can follow each other into the countdown while it is still negative, so the range check also looks at the count. In the first of the three stages the unit forms the count less the step's nanoseconds, a 34-bit subtract into a register, and the second stage rejects the step when that value lies outside ±2^30 ns. The count moves by at most three periods between that sample and the cycle that applies the step, and periods are below 2^24 ns, so the count stays well inside its signed 32-bit range. A rejected step stops the countdown at once, so no later launch or skip is decided, but ``armed`` falls and ``step_disarm`` pulses only 48 cycles later, in cycle J - 4, when the gate path of release 1.0 would have rejected it. ``jd_sched_notice`` counts the age of the latest notice and releases the rejection at age 50.
+
+A step whose notice comes before the arm loads the countdown, but whose ``step_o`` comes when the scheduler is already armed, belongs to the grid that the arm starts, because release 1.0 applies every step whose ``step_o`` finds it armed. Such a notice arrives up to 38 cycles before ``sched_cmd_i.arm``. ``jd_sched_notice`` therefore keeps the latest notice, counts its age and sums one addend per cycle from it. When the arm loads the countdown and the notice is at most 47 cycles old, the notice is passed to the step stages in the load cycle as if it had just arrived. Its fields are selected by the registered state of the arm sequence, because the load decision also depends on the disarm and step inputs and would otherwise sit in front of the 33-bit adds of the first stage. The loaded count then lies k addends later than the count that release 1.0 checked, where k is the age, so the held notice subtracts the whole nanoseconds of the summed addends from the step before the range check. The check then differs from release 1.0 only by the carry of the dropped fraction, at most 1 ns, which the specification's margin of 100 ns covers. The step itself is applied up to 47 cycles later in the countdown's time than release 1.0 applied it. That changes nothing as long as no grid point is decided or skipped in between, which holds because the first grid point lies at least 4,096 ns after the arm's time sample. A forward step of more than about 3,300 ns can break this, see `Known limitations`_.
 
 The spacing rule needs floor(8·P/A), which a restoring divider computes in 28 cycles after each launch with a 37-bit compare per cycle. Its result, adjusted by the previous launch's bin, is split into a cycle count and a bin, so the check against the cycles since the last launch is one 33-bit compare and a 3-bit compare, in parallel with the placement. The check vetoes the decision, and the grid point then passes and is counted by the negative-count rule like any other skipped point.
 
 The descriptor takes T in the cycle of ``launch_o``, so a step between the decision and the port cannot affect it, and adds (SER_LATENCY + bin)·A/8 in 2^-35 ns units. The 45-bit offset is formed a cycle earlier from the bin, and the fraction carry, the nanoseconds and the rollover with the seconds increment take one stage each. The residual is eight times the count at the launch less the bin's multiple of A, shifted to 2^-16 ns. The count is short of the grid time by the part of a 2^-35 ns unit that the lead lost when it was rounded up to 2^-32 ns, so those three bits, (-lead) mod 8, go into the low bits of the shifted count, which are otherwise zero. This costs no adder, and it keeps the residual from reading one LSB low.
 
 The scheduler forms no multiples below 8A either, so the descriptor takes the bin's multiple as (bin + 8)A less 8A. The offset adds (bin + 8)A and subtracts 8A, and the residual adds 8A and subtracts (bin + 8)A. Both come to the same 45-bit values as with the bin's own multiple.
+
+Launch lead
+~~~~~~~~~~~
+
+``jd_sched_lead`` holds the decided launch (its bin, grid index and the count's low bits for the residual) for 48 cycles and hands it to the gate path in the cycle in which release 1.0 decided it, two cycles before ``launch_o``. The gate word, the launch event, ``launched`` and the descriptor then run through the pipeline of release 1.0 unchanged, and the gate width, the ring index and the servo flags are still read in that cycle. Launches are at least floor(8·P/A) bins apart and P is at least 10,000 ns, so one held launch is enough, and an assertion checks that a decision never finds one held. A skipped grid point is passed through a 48-bit shift register for the same reason, because skips can come in every cycle while the scheduler passes grid points.
+
+``gen_launch_o`` leaves two cycles after the decision, with the ring index of ``ring_cur_idx_i`` in the decision cycle. A disarm in cycle d drops the held launch unless it is handed over in a cycle before d, which is the release 1.0 rule that ``launch_o`` can still come in cycles d and d + 1. When ``gen_launch_o`` has already left, the drop pulses ``gen_cancel_o`` in cycle d + 1. A disarm in the cycle between the decision and ``gen_launch_o`` suppresses ``gen_launch_o`` instead. The disarm also clears the skip register except for the skip of cycle d itself, which release 1.0 still counts.
+
+In chirp mode the gate word is 16·CHIRP_BINS bins long instead of GATE_BINS, both taken from the ring entry in the hand-over cycle.
+
+The countdown reads the period of the launched pulse three cycles before its decision, which is 53 cycles before ``launch_o`` instead of the five of release 1.0. A step checked in the 48 cycles after a decision needs the period of that launch in its range check, and the old read cycle would deliver it only after the check, so the read moves with the decision. The control writes the ring only in the cycle after a launch and at an arm, and launches are more than 1,000 cycles apart, so the entry is the same in both cycles and no port shows the difference.
 
 PPS servo front end
 -------------------
@@ -104,6 +119,7 @@ Lead round-up in the step sequence           45     Once per step or resynchroni
 Load placement, value plus 8A                43     Once per step, resynchronization or arm
 Descriptor and timestamp offsets             45     Once per launch or reference pulse
 Scheduler count less the step                34     Registered, once per step
+Launch lead multiplier accumulator           45     Changes only with ADDEND
 Spacing divider                              37     One compare and subtract per cycle for 28 cycles
 ===========================================  =====  ================================================
 
@@ -112,8 +128,8 @@ The results below come from ``make synth`` with JD_DESIGN set to the unit, after
 ==================  ======  ===============  ===============  ==========================================================
 Unit                Cells   WC setup (ps)    BC setup (ps)    Worst WC path
 ==================  ======  ===============  ===============  ==========================================================
-jd_time_base        18,358  303.1            924.1            Step sequence count to the shared load placement register
-jd_pulse_scheduler  19,171  178.3            774.4            Descriptor nanoseconds to the seconds select of ``launch_desc_o``
+jd_time_base        18,930  327.0            930.1            Step sequence count to the shared load placement register
+jd_pulse_scheduler  22,396  149.7            760.5            Arm sequence count to the held step check of the first step stage
 ==================  ======  ===============  ===============  ==========================================================
 
 The scheduler's grid index is a 48-bit increment. It is enabled from registers only and held at 0 while the scheduler is disarmed, because an enable from the disarm or arm inputs was placed ahead of its carry chain by synthesis and failed by 134 ps.
@@ -121,6 +137,8 @@ The scheduler's grid index is a 48-bit increment. It is enabled from registers o
 Known limitations
 -----------------
 
+* A step notice held across an arm that is k cycles old in the load cycle (k from 1 to 47) reaches the countdown k cycles later in the countdown's own time than release 1.0 applies the step. This matters only for a forward step of about 3,300 ns or more, which brings a grid point due or past within those k cycles. A grid point that release 1.0 launches in that gap is skipped as passed instead, and every ``launch_skipped`` pulse of a run of passed grid points comes k cycles later than in release 1.0, so a disarm or a refused step during the run leaves up to k of them uncounted. The pulse after the run is placed correctly, unless release 1.0 launches it within k cycles of the run's end, in which case it is skipped too. The range check of a held step can also differ from release 1.0 by 1 ns.
+* The timing section of the interface specification says that the period is read five cycles before ``launch_o``. It is read 53 cycles before, as given under `Launch lead`_.
 * The arm placement in cycle s + 9 and the descriptor offset use multiples of a later cycle than the value they go with. They are exact only while ADDEND is constant, which the control ensures while the scheduler is armed or arming. A bench that drives the scheduler alone must do the same.
 * The time base's hold of a servo step is tested by forcing its servo request port at the top level, not with a step made by the servo loop itself.
 * The units are exercised by the top-level timing tests, and by no unit testbench of their own.

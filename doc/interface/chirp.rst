@@ -33,7 +33,7 @@ where θ(c, i) is the NCO phase of lane i of port cycle c as the sample path sec
 Launch lead
 -----------
 
-The scheduler decides every launch LaunchLeadCycles = 48 cycles before its gate word leaves, which covers the generator's own latency and the largest DAC_LATENCY. The chirp generator gets the launch then, and the gate and the capture get it 48 cycles later, in the cycles of release 1.0. Every rule of the pulse scheduler section therefore holds unchanged at ``launch_ser_o``, at the launch event and at the launch descriptor, in both modes and with steps, arms and disarms anywhere. In chirp mode the gate is high for 16·CHIRP_BINS bins from the edge instead of GATE_BINS.
+The scheduler decides every launch LaunchLeadCycles = 48 cycles before its gate word leaves, which covers the generator's own latency and the largest DAC_LATENCY. The chirp generator gets the launch then, and the gate and the capture get it 48 cycles later, in the cycles of release 1.0. Every rule of the pulse scheduler section therefore holds unchanged at ``launch_ser_o``, at the launch event and at the launch descriptor, in both modes and with steps, arms and disarms anywhere, with one exception. A step whose ``step_o`` comes 10 to 56 cycles after ``sched_cmd_i.arm`` reaches the countdown up to 47 cycles later than in release 1.0, because its notice arrives before the ARM is checked. If it moves the time forward far enough to make a grid point due or passed in that gap, that grid point is skipped instead of launched, and the ``launch_skipped`` pulses of a run of passed grid points come up to 47 cycles late. Its range check can differ by 1 ns, within the 100 ns margin that the timing section gives. In chirp mode the gate is high for 16·CHIRP_BINS bins from the edge instead of GATE_BINS.
 
 Inside the block this takes the following signals.
 

@@ -121,7 +121,7 @@ Every output is driven from a register.
 Grid and launch edge
 ~~~~~~~~~~~~~~~~~~~~
 
-Grid point k is at t_k = T0 + P_0 + ... + P_(k-1). P_n is the period (``period_ns`` + ``period_frac``·2^-32 ns) of the ring entry of the n-th launched pulse, and it sets every interval from that launch up to the next launch, including intervals of skipped grid points in between. The scheduler reads the period through ``ring_cur_idx_i`` five cycles before ``launch_o`` and the gate width and ring index two cycles before it, so ``ring_cur_idx_i`` and the entry it selects must be stable over those cycles. Before the first launch the entry captured at arming is used.
+Grid point k is at t_k = T0 + P_0 + ... + P_(k-1). P_n is the period (``period_ns`` + ``period_frac``·2^-32 ns) of the ring entry of the n-th launched pulse, and it sets every interval from that launch up to the next launch, including intervals of skipped grid points in between. The scheduler reads the period through ``ring_cur_idx_i`` 53 cycles before ``launch_o`` and the gate width and ring index two cycles before it, so ``ring_cur_idx_i`` and the entry it selects must be stable from 53 cycles to two cycles before ``launch_o``. The control writes the ring only in the cycle after a launch and at an ARM, so this holds in the block. Before the first launch the entry captured at arming is used.
 
 The launch edge of grid point t_k is placed in bin j of the word on ``launch_ser_o`` in cycle c such that
 

@@ -5,7 +5,8 @@ module jd_time_base_sva (
     input logic             rst_ni,
     input jd_pkg::tb_regs_t tb_regs_i,
     input jd_pkg::tai_t     time_o,
-    input jd_pkg::step_t    step_o
+    input jd_pkg::step_t    step_o,
+    input jd_pkg::step_t    step_notice_o
 );
 
   import jd_pkg::*;
@@ -90,12 +91,27 @@ module jd_time_base_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni) age_q == 3'd7 |-> gain == expected_gain)
   else $error("%m: a_tb_count");
 
+  // Every applied step is announced a launch lead ahead, with the same fields
+  // verilog_format: off
+  a_tb_notice_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   step_notice_o.valid |-> ##LaunchLeadCycles
+                   step_o == $past(step_notice_o, LaunchLeadCycles))
+  else $error("%m: a_tb_notice_ahead");
+
+  a_tb_notice_before :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   step_o.valid |-> $past(step_notice_o, LaunchLeadCycles) == step_o)
+  else $error("%m: a_tb_notice_before");
+  // verilog_format: on
+
 endmodule
 
 bind jd_time_base jd_time_base_sva u_time_base_sva (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .tb_regs_i(tb_regs_i),
-    .time_o   (time_o),
-    .step_o   (step_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .tb_regs_i    (tb_regs_i),
+    .time_o       (time_o),
+    .step_o       (step_o),
+    .step_notice_o(step_notice_o)
 );

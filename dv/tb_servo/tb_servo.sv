@@ -13,6 +13,7 @@ module tb_servo;
   logic dac_sync_n;
   logic dac_sdin;
   launch_desc_t launch_desc;
+  step_t step_notice;
 
   jd_time_base u_time_base (
       .clk_i           (bus.clk),
@@ -22,6 +23,7 @@ module tb_servo;
       .servo_step_i    (bus.servo_step),
       .time_o          (bus.time_now),
       .step_o          (bus.step_applied),
+      .step_notice_o   (step_notice),
       .ref_phase_ns_o  (bus.ref_phase_ns),
       .ref_phase_frac_o(ref_phase_frac),
       .step_busy_o     (bus.step_busy),
@@ -50,7 +52,9 @@ module tb_servo;
       .rst_ni        (bus.rst_n),
       .time_i        (bus.time_now),
       .step_i        (bus.step_applied),
+      .step_notice_i (step_notice),
       .tb_regs_i     (bus.tb_regs),
+      .launch_regs_i ('0),
       .sched_cmd_i   (bus.sched_cmd),
       .ring_i        (bus.ring),
       .ring_cur_idx_i(bus.ring_cur_idx),

@@ -1220,6 +1220,11 @@ task automatic run_test(string name);
     "loop_ref_loss_twice": test_loop_ref_loss_twice();
     "win_overlap_step": test_win_overlap_step();
     "addend_step_race": test_addend_step_race();
+    "launch_lead": test_launch_lead();
+    "launch_cancel_edge": test_launch_cancel_edge();
+    "chirp_gate": test_chirp_gate();
+    "arm_held_step": test_arm_held_step();
+    "chirp_guard": test_chirp_guard();
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       errors++;

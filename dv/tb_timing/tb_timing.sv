@@ -484,6 +484,7 @@ module tb_timing;
     wait_cycles(100);
   endtask
 
+  `include "jd_timing_lead_tests.svh"
   `include "jd_timing_tests.svh"
   `include "jd_timing_servo_tests.svh"
 
