@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The cases R4-1 to R4-13 came from the servo, sample-path, formal and coverage work that followed, and R4-5 replaces the rule of R3-2.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The cases R4-1 to R4-13 came from the servo, sample-path, formal and coverage work that followed, and R4-5 replaces the rule of R3-2. The chirped launch and pulse compression of release 1.1 was reviewed in the same way before its design work, which gave DR-15 to DR-19, and the cases R5-1 to R5-4 were found in its design and tests.
 
 The Covered by column names the tests and runs that cover each case. A run named there is a ``make test`` run unless another target is given, and a task in parentheses after ``make formal`` is one of its proof tasks. The last column gives their result on the RTL of this release. Passed means that the run was seen to pass on this release, in ``make test`` or by ``make run-NAME``, and that the proof task passed in ``make formal``. A reach or sanity task passes when it fails as it must. The long runs that are started by name, outside ``make test``, give their result where they were run on this release. The synthesis and layout rows were not run again for this table, and their figures are in the Results of release 1.0 section of the README, each with the make target that measured it.
 
@@ -249,3 +249,57 @@ The Covered by column names the tests and runs that cover each case. A run named
      - In its first two cycles a sequence compares the addend register and its three delay registers with the addend it sampled. On a difference it starts again with the same request once the addend has settled, and STEP_BUSY stays 1, so J comes up to five cycles later and the time stays exact.
      - ``make formal`` (``time_base``, ``time_base_prove``, ``time_base_exact``), ``addend_step_race``
      - ``time_base``, ``time_base_prove``, ``time_base_exact`` and ``addend_step_race`` passed
+   * - DR-15
+     - Chirp mode, P = 10 us, window 1,024 bins, COMP_BINS 64, ENABLE cleared after launch n. Capture, streamer and packer were idle about 2,700 cycles after c_0, while pulse n left the compressor only from about 3,260 to 5,310, so STATUS.IDLE rose early, a reset then lost trace n, and LAUNCH_MODE and H writes were taken while pulse n was inside.
+     - high
+     - STATUS.IDLE also waits for an empty compressor (input blocks, engines, output buffer and event queue), and LAUNCH_MODE and H writes are refused until then.
+     - ``top_chirp_drain``, ``top_chirp_regs``, ``top_chirp_regs_idle_edge``
+     - RESULT_DR15
+   * - DR-16
+     - P = 10 us, window 2,048 bins, an APPLY changes COMP_SET from A to B at launch n. Pulse n read H(A) until about 900 cycles after launch n + 1, when a rule like the matched filter's already let software write A, so bins 1,536 to 2,047 used new coefficients unflagged.
+     - high
+     - The compressor counts the pulses in flight on each set, from their bin 0 to their last H read. A write to a set of the next pulse, of the most recently launched pulse or of a pulse in flight is refused, and STATUS.COMP_BUSY shows the busy sets.
+     - ``top_chirp_set_switch`` (writes to the old set on every cycle after the switch until one is taken, every bin of the last pulse on the old set compared), ``compress_set_switch``, ``regs_unit_comp_sets``
+     - RESULT_DR16
+   * - DR-17
+     - DAC_LATENCY 30 cycles against SER_LATENCY 3. The launch event left the scheduler only about 5 cycles ahead of the pin, so the chirp reached the modulator about 62 ns late, and in gate mode the carrier arrived after a 10 ns gate had closed.
+     - high
+     - The scheduler decides every launch 48 cycles ahead, which covers the generator's path and the largest DAC_LATENCY of 63 samples. The generator gets the launch at once and the gate and the capture 48 cycles later, in their release 1.0 cycles. DAC_LATENCY is refused while armed.
+     - ``top_dac_chirp_lat_d0_s0``, ``top_dac_chirp_lat_d0_s255``, ``top_dac_chirp_lat_d63_s0``, ``top_dac_chirp_lat_d63_s255``, ``top_dac_gate``, ``launch_lead``
+     - RESULT_DR17
+   * - DR-18
+     - A bin lit only in X with abs(X) = abs(Xp) = 1,000 LSB and 4 LSB of compressor error in quadrature gave an 8 mrad step error, against 4 mrad peak, where gate mode gives at most 1 mrad.
+     - medium
+     - The compressor's error before its last rounding is at most 1/16 LSB per part, so its output is within 0.5625 LSB of the exact value, and the word widths follow from that (see R5-3).
+     - The ``compress_*`` runs against float64 and NumPy, ``chirp_phase``, ``chirp_throughput``
+     - RESULT_DR18
+   * - DR-19
+     - H built as the usual linear reversal conj(h[C-1-n]) with C = 64 put wrapped values in outputs 0 to 62, shifted every other bin by 63 places (23.6 m) and lost bins 449 to 511 of each block.
+     - low
+     - H = conj(DFT_1024(h padded with zeros)) in bit-reversed order, a circular reversal, stated with its scaling in the specification.
+     - ``chirp_points`` (each scatterer's peak on its own bin), ``compress_impulse`` (an impulse at every block position)
+     - RESULT_DR19
+   * - R5-1
+     - The word widths first written for the compressor rounded Z to 8 fraction bits ahead of the unscaled inverse FFT, which adds up to 1,024 of those rounding errors in every output, so about 0.2 % of the output parts were one step outside the 0.5625 LSB bound (worst 0.655 LSB in ``compress_longest``).
+     - medium
+     - Z and the inverse FFT keep 12 fraction bits (36-bit Z, 46-bit inverse parts), and the bound is stated for COMP_SHIFT from 16 to 31, below which the forward FFT's roundings can pass it with a full-range H.
+     - The twelve ``compress_*`` runs
+     - RESULT_R51
+   * - R5-2
+     - The specification gave the end of a drain of idle units as A + 513 and the cancel of a decided launch from the access cycle of the DISARM, while release 1.0 and this design give A + 514 and count from the cycle after the access cycle, where the command reaches the scheduler.
+     - low
+     - The specification now gives the cycles of the design, which are those of release 1.0 in gate mode.
+     - ``top_chirp_regs_idle_edge``, ``top_chirp_disarm_cancel_edge``, ``top_chirp_disarm_cancel``, ``launch_cancel_edge``
+     - RESULT_R52
+   * - R5-3
+     - With the launch decided 48 cycles ahead, a step whose notice came before an ARM never reached the countdown, and a step checked within 48 cycles after a decision needed that launch's period, which was read only 5 cycles before the gate word.
+     - high
+     - The time base gives every step a notice 48 cycles ahead of its application, the scheduler holds a notice that comes before the countdown is loaded and hands it in at the ARM, and the period is read 53 cycles before the gate word. A step whose ``step_o`` comes 10 to 56 cycles after the ARM can still reach the countdown up to 47 cycles late (known issues).
+     - ``launch_lead``, ``arm_held_step``, the release 1.0 runs of the timing and launch benches
+     - RESULT_R53
+   * - R5-4
+     - A launch taken straight after a pulse changed DAC_AMP for the previous pulse's last samples, because the generator's lanes read the amplitude of the newest launch.
+     - medium
+     - Each lane holds DAC_AMP from its own load.
+     - None in ``make test``. The case was found by a bench of the generator alone that is not part of the project, and no committed run launches right after a pulse with another DAC_AMP (known issues).
+     - Not run in this table

@@ -3,7 +3,8 @@
 #
 # These are deliberate test bugs. A mutant is killed when its test fails,
 # including by the testbench's cycle watchdog. A build error or a wall-clock
-# time-out is not a kill and fails the summary. Rows whose test column is
+# time-out is not a kill and fails the summary. A row whose test column reads
+# "equiv" is proved equivalent to the RTL by its miter in dv/formal/equiv. Rows whose test column is
 # "pending" belong to units whose tests do not pass yet and are listed, not run.
 #
 # Usage: mutants.sh list | run OUT ID | summary OUT. make mutants builds the
@@ -40,6 +41,16 @@ export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
 mutant_result() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$out/$id
+
+  # Prove a row whose fault no port can see equivalent instead of running a test
+  if [ "$test" = equiv ]; then
+    if bash dv/formal/equiv/run.sh "$out/equiv" "$id" > "$out/$id.equiv.log" 2>&1; then
+      echo "$id EQUIVALENT by dv/formal/equiv"
+    else
+      echo "$id ERROR equivalence not proved"
+    fi
+    return
+  fi
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
@@ -103,7 +114,7 @@ command -v ccache > /dev/null || echo "== mutants: ccache not installed, so ever
 
 # Report every row, including the pending ones, and fail on a survivor or an error
 echo "== mutants: summary of the deliberate test bugs in $table"
-killed=0 survived=0 errors=0 pending=0 waived=0
+killed=0 survived=0 errors=0 pending=0 waived=0 equivalent=0
 while read_row; do
   if [ "$test" = "pending" ]; then
     result="$id PENDING unit tests not passing yet"
@@ -117,11 +128,12 @@ while read_row; do
   echo "$result"
   case $result in
     *KILLED*) killed=$((killed + 1)) ;;
+    *EQUIVALENT*) equivalent=$((equivalent + 1)) ;;
     *waived*) ;;
     *SURVIVED*) survived=$((survived + 1)) ;;
     *PENDING*) pending=$((pending + 1)) ;;
     *) errors=$((errors + 1)) ;;
   esac
 done < <(rows)
-echo "mutants: $killed killed, $survived survived, $waived waived, $errors errors, $pending pending"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $errors errors, $pending pending"
 [ $survived -eq 0 ] && [ $errors -eq 0 ] && [ $waived -le 2 ]
