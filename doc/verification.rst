@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block has one transaction-level reference model in real arithmetic, written from the interface specification by engineers who did not read the RTL. Its scoreboard compares every trace, header and trailer at the top level. The phase demodulator, the state streamer, the control unit and the PPS servo with the time base also have testbenches of their own, because their corner cases are hard to reach from the ports or need long runs. Everything else is tested at the top level. Every test is self-checking, runs on a fixed seed from a random initial state (``+verilator+rand+reset+2``) with assertions enabled, and ends with ``TEST PASSED`` or ``TEST FAILED``. ``make test`` runs them all and prints one line per run and a closing count. Every bench starts with its reset high and drops it before the first clock edge. A reset that is low from time 0 has no falling edge, so Verilator would keep the random initial state of the flops until that clock edge, where the assertions see it.
+The block has one transaction-level reference model in real arithmetic, written from the interface specification by engineers who did not read the RTL. Its scoreboard compares every trace, header and trailer at the top level. The phase demodulator, the state streamer, the control unit, the PPS servo with the time base, the pulse compressor and its FFT engines also have testbenches of their own, because their corner cases are hard to reach from the ports or need long runs. Everything else is tested at the top level. Every test is self-checking, runs on a fixed seed from a random initial state (``+verilator+rand+reset+2``) with assertions enabled, and ends with ``TEST PASSED`` or ``TEST FAILED``. ``make test`` runs them all and prints one line per run and a closing count. Every bench starts with its reset high and drops it before the first clock edge. A reset that is low from time 0 has no falling edge, so Verilator would keep the random initial state of the flops until that clock edge, where the assertions see it.
 
 Testbenches
 -----------
@@ -28,6 +28,10 @@ Testbenches
      - The PPS servo with the time base and the pulse scheduler, and the timing plant: a VCXO with a DAC receiver, initial offset, tuning slope and random walk, a reference PPS source through a deserializer model with 234 ps bins and a latency, and a serializer at the output PPS. A transaction-level servo model from the specification predicts the timestamps, steps, DAC words, flags and events.
    * - ``tb_gauge``
      - The gauge filter and trace packer at the top level, reusing the ``tb_top`` environment, with a bit-exact gauge model fed from the records that the block reads and writes.
+   * - ``tb_compress``
+     - The pulse compressor alone, driven with input bins, H sets and launch modes directly, because its block boundaries, set switches, clamps, unsettled spans and resets are hard to place from the ports. Every output part is compared with the float64 compressor model (``jd_comp_model``) within 0.5625 LSB, together with the output framing, the overrange and clamp flags of each bin, ``comp_busy_o`` and ``idle_o``. Each run exports its stimulus and outputs, and ``check_compress.py`` then correlates every pulse directly in NumPy, rebuilds each H from its reference by the loading rule and compares the testbench model with its own result.
+   * - ``tb_pc_fft``
+     - The forward and inverse FFT engines of the compressor alone, at 1,024 points and at 64 points (the reduced layout), because their rounding and word growth are checked more closely on single blocks than through the compressor's output. Every output block is compared with the exact transform of its input within an error bound, with its framing. ``check_fft.py`` then checks every exported output against a bit-exact model, the input range, the latency and the error bound.
 
 The benches ``tb_top``, ``tb_gauge``, ``tb_timing`` and ``tb_regs`` and the gate-level reset check place ``jd_top`` through one harness, the include file ``tb_harness.svh`` in ``dv/harness``. It declares the signals of every port, ties PPROT to 0 and carries the AXI4 and AXI4-Stream ports as the packed request, response and stream structs of the design package, so that a bench drives each of these buses as one signal. The bench that includes it must declare ``clk`` and ``rst_n`` and import the design package. The design is the bench's instance ``u_dut``, and a test that reaches an internal net names it through ``u_dut``.
 
@@ -239,6 +243,81 @@ The testbench loads the matched filter in chirp mode with an interpolating low-p
    * - ``chirp_reset_midblock``
      - A reset while pulse 2 is inside the compressor (output bin 300 leaving, input bin 1,964 filling a block) and its trace is on the stream, with the partners reset. An APB access set up in cycle R, then the block armed again on the H set and matched filter loaded before the reset, which a reset keeps: one frame cut, a trace for every later launch and none left over from the reset, and every trace and record against the model.
 
+The chirped launch, its DAC waveform, the drain and the compression sets are checked at the top level by the runs of ``tb_top`` below, the launch lead at the timing bench and the register rules at the control unit bench. The compressor and its FFT engines are checked on their own benches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Run
+     - Checks
+   * - ``top_dac_gate``
+     - Gate mode: the DAC carrier on ``aom_dac_o`` while the gate is high at the pins, over five pulses whose last ones load a new NCO increment inside their own waveform, every DAC word against the model and 0 outside the pulses. A reset is then placed in the middle of a pulse, and the port must read 0 in reset and after it.
+   * - ``top_dac_chirp_lat_d0_s0``, ``top_dac_chirp_lat_d0_s255``, ``top_dac_chirp_lat_d63_s0``, ``top_dac_chirp_lat_d63_s255``
+     - Chirp mode at DAC_LATENCY 0 and 63 against serializer latencies 0 and 255, with the launch edge moved by about 1.25 bins from one launch to the next: every DAC sample against the model, the waveform's origin fitted to the samples and taken to the DAC pin, and the gate edge at the serializer pin, each within one bin before its grid time, and the gate width of 16·CHIRP_BINS bins.
+   * - ``top_chirp_drain``
+     - ENABLE cleared right after a chirp-mode launch. LAUNCH_MODE and H set writes are tried through the drain with STATUS read after each pair. A write is refused while a later STATUS read still shows IDLE 0 and taken once an earlier read shows 1, the last pulse's trace is whole and ends before IDLE rises, IDLE rises no earlier than 512 cycles after that pulse's last compressed bin, IRQ IDLE is set, no launch is left, and the next run in gate mode has the gate-mode width.
+   * - ``top_chirp_set_switch``
+     - An APPLY captured at launch n moves COMP_SET from A to B, with STATUS.ACTIVE_COMP_SET and COMP_BUSY checked before and after. H_DATA_Q of set A is written back to back until one write is taken: it must come after launch n + 1 and after pulse n's last input bin, and no later than 8 cycles after its last output bin. Every bin of the pulses on each set is compared with the impulse reference of its own set, and the two sets' models must differ.
+   * - ``top_chirp_apply_reject``
+     - Each chirp-mode APPLY rejection (CHIRP_BINS and COMP_BINS 15 and 513, COMP_SHIFT 9, the sweep start and end one step past plus and minus 0x1800_0000, the largest rate, and the window one sample or one look-ahead bin too long) with its reason bits and IRQ REJECTED, each boundary that passes beside it, an ARM refused for two checks at once, and the gate width and trace header of every launch against the set in force.
+   * - ``top_chirp_regs``
+     - VERSION and the reset values of the new registers, the field widths, H_DATA_I staged and H_DATA_Q read as 0, H_ADDR counting to the end of each set and wrapping, LAUNCH_MODE refused with ENABLE set and while STATUS.IDLE is 0, DAC_LATENCY refused while armed and right behind an ARM and taken once disarmed, H_DATA_Q refused on the next pulse's set and while APPLY is pending and taken on the free set, and a gate-mode ARM with the chirp fields out of range accepted.
+   * - ``top_chirp_regs_idle_edge``
+     - The ``top_chirp_regs`` run with the cycle at which a drain of idle units ends. With ENABLE cleared in access cycle A, STATUS.IDLE must read 0 in A + 513 and 1 in A + 514, and a LAUNCH_MODE write set up in A + 512 is refused while one set up in A + 514 is taken.
+   * - ``top_chirp_disarm_cancel``
+     - DISARM or ENABLE cleared around a decided chirp-mode launch, with DAC_LATENCY 63 so that the DAC runs ahead of the gate and a cancelled launch has already sent samples. Each case checks the launches and gate edges at the pins, PULSE_INDEX_LO, the gate width of a launch that leaves, and every DAC word against the model, in which a cancelled launch's waveform falls silent.
+   * - ``top_chirp_disarm_cancel_edge``
+     - The same at the cycles that the specification states. A command written in access cycle a reaches the scheduler in a + 1, so a launch due by a + 2 still leaves, a later one is cancelled, and a cancelled launch's DAC samples stop from a + 4.
+   * - ``launch_lead``
+     - At the timing bench, every ``gen_launch_o`` 48 cycles ahead of its ``launch_o`` with the same bin and ring entry, across steps, and every ``step_notice_o`` the same lead ahead of its ``step_o`` with the same value. A disarm just after ``gen_launch_o`` cancels that launch and raises ``gen_cancel_o``.
+   * - ``launch_cancel_edge``
+     - A disarm that reaches the scheduler one or two cycles before ``launch_o``: the launch leaves or is cancelled as the launch lead rule gives, with the delay from the register write to the scheduler measured first.
+   * - ``chirp_gate``
+     - Chirp mode at CHIRP_BINS 16 and 40: consecutive launches on the grid with a gate of 16·CHIRP_BINS bins, and every capture window as long as the window with its look-ahead. Back in gate mode the window has no look-ahead.
+   * - ``arm_held_step``
+     - A step whose notice comes before an ARM and whose ``step_o`` finds the scheduler armed, taken and refused. The launches move as for any step taken while armed, and a step that leaves the next grid point more than 2^30 ns away disarms at J - 4.
+   * - ``chirp_guard``
+     - In chirp mode a window counts as open until one hop after its last look-ahead bin, so a launch whose window would start within that hop is refused with its overlap event. Known issue: the re-ARM of the test gives no launch within 3,000 cycles in any of its three cases, gate mode included, so the refusal is not reached.
+   * - ``regs_unit_chirp_regs``
+     - At the control unit bench, the reset values and static outputs of the chirp and compression registers, every shadow field captured by ARM and APPLY and refused while APPLY is pending, LAUNCH_MODE taken only with ENABLE clear and the drain over (refused in a drain up to the cycle before IDLE rises), DAC_LATENCY frozen from ARM until disarmed with the ARMED refusal bit, and the H coefficient port with its strobes, address stepping, wrap and APPLY refusal, with every beat checked at the compressor port.
+   * - ``regs_unit_chirp_checks``
+     - The ARM decision keeping its cycle in chirp mode, every chirp-mode APPLY and ARM check at and one step around its limit (lengths, output shift, start offset, sweep end, window with look-ahead and hop), the reasons together, gate mode ignoring the chirp fields, the reinitialization on a change of the fields that shape the chirp and its reference, and random fields drawn near every limit against an outcome written from the specification.
+   * - ``regs_unit_comp_sets``
+     - The H set rule across COMP_SET changes with pulses in flight, in gate and chirp mode: which set is busy after ARM, during a pending APPLY, at the switch, while the last pulse on a set leaves the compressor, through a drain and after a new ARM, with the setup cycles on both sides of each change. STATUS.IDLE waits for the compressor through the whole hold, and a compressor busy in its last cycle restarts it.
+   * - ``regs_unit_comp_counters``
+     - The overrange source of each mode (the capture in gate mode, the compressor in chirp mode) in CNT_OVERRANGE, CNT_COMP_SAT and IRQ COMP_SAT with ``irq_o``, a W1C and a counter clear in the cycle of a new clamp, and the counter saturating from a preset count.
+   * - ``compress_impulse``
+     - At the compressor bench, 32 pulses of 2,048 bins with a 16-bin chirp reference and point scatterers in X, each the reference's echo, at every input position of a block. The check script also requires every scatterer's compressed peak on its own bin.
+   * - ``compress_tones``
+     - Tones in one to three bins over eight pulses, alternating a 64-bin random reference on set 0 and a 512-bin chirp on set 1, with clamped parts and ``sat_bin`` events required.
+   * - ``compress_fullscale``
+     - H at the full range of its parts on set 0 and a 512-bin random reference on set 1, with inputs at the output limit and random gaps between pulses, so that parts are clamped and ``sat_bin`` is raised.
+   * - ``compress_sizes``
+     - Window widths of 32, 544, 1,600 and 1,025 bins at 16 and 512 reference bins with random overrange flags and gaps, and COMP_SHIFT at both ends of the range of the error bound (31 and 16).
+   * - ``compress_flags``
+     - A single overranged input at the first and last bins, at the block edges at 512 and 1,024 and at the ends of the look-ahead, and 1, 2, 16 or 27 unsettled head bins, on both sets: each output bin's overrange flag is the OR over its input span, and every bin whose span holds an unsettled input is zero.
+   * - ``compress_unsettled_any``
+     - Unsettled bins inside the window and in the last look-ahead bin, which the sample path never makes but the timing and flags rule of the compressor covers, with the same zeroing.
+   * - ``compress_set_switch``
+     - Pulses alternating between the sets, with the set of the pulse two back rewritten as soon as it is free and COMP_BINS changed. At least one write must land in a set whose last pulse is still leaving, and every pulse must use the H that it captured.
+   * - ``compress_bypass``
+     - Gate mode, then chirp mode, then gate mode again: in gate mode every output equals the input, and the chirp-mode pulses in between are compressed.
+   * - ``compress_reset``
+     - A reset in the middle of the second pulse, a pulse starting and an H write in the first cycle after reset, and a reset of the empty unit, after which both sets still hold their H.
+   * - ``compress_random``, ``compress_random_seed2``
+     - 24 pulses each with random widths from 1 bin up (including 511, 512, 513 and 1,024), reference lengths, sets, shifts, gaps, overrange flags and unsettled heads, and sets rewritten between pulses.
+   * - ``compress_longest``
+     - The longest window with 512 reference bins, whose look-ahead bins carry bin numbers past the 17-bit field, followed by a 32-bin pulse on the other set.
+   * - ``pc_fft_impulse``
+     - At the FFT engine bench, on the forward and inverse engines at 1,024 and at 64 points: impulses at every position of the input stream, mostly back to back, at the full-scale corners with the most negative code included.
+   * - ``pc_fft_tone``
+     - Full-amplitude tones on whole and fractional bins (0, 1, 2, a quarter, half and the last bin, 0.5, 3.25 and random ones).
+   * - ``pc_fft_random``
+     - 24 blocks of random full-range input per engine with drawn gaps.
+   * - ``pc_fft_gaps``
+     - Listed gaps between blocks (none, one, a block length and the latency, each with its neighbours), inputs that drive the words to their largest values, constant blocks, and a reset with blocks in flight.
+
 Constrained-random classes
 --------------------------
 
@@ -291,7 +370,7 @@ Exclusions
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are covergroups. Because ``get_coverage()`` returns 0 under Verilator, the report reads their bins from the data files. Covergroups in ``dv/env/jd_coverage.svh`` sample the received traces in the scoreboard and the servo model's state in ``tb_servo``. Monitors in ``dv/coverage/jd_cov_monitors.sv`` are bound to the ports of the control unit, the phase demodulator, the state streamer and the top level, and to the map lookup of the streamer's read side, in every bench that contains them.
+The cover points are covergroups. Because ``get_coverage()`` returns 0 under Verilator, the report reads their bins from the data files. Covergroups in ``dv/env/jd_coverage.svh`` sample the received traces in the scoreboard and the servo model's state in ``tb_servo``. Monitors in ``dv/coverage/jd_cov_monitors.sv`` are bound to the ports of the control unit, the phase demodulator, the state streamer, the pulse compressor and the top level, and to the map lookup of the streamer's read side, in every bench that contains them. ``jd_cov_comp_mon`` is bound to ``jd_pulse_compress`` and ``jd_cov_hwrite_mon`` to ``jd_control``.
 
 .. list-table::
    :header-rows: 1
@@ -323,6 +402,16 @@ The cover points are covergroups. Because ``get_coverage()`` returns 0 under Ver
      - Reset between traces and in mid-trace, and with reads or writes outstanding on the AXI port.
    * - ``cg_period_change``
      - A period register written between traces and in mid-trace, and an APPLY of a new period in mid-trace.
+   * - ``cg_comp_block``
+     - The position within its 512-bin hop of every compressed output bin and of each pulse's last bin (first, middle, last of the hop), and the number of hops in a pulse (one, two, several), in chirp mode.
+   * - ``cg_comp_set``
+     - COMP_SET of each chirp-mode pulse after the first at the compressor input (set 0, set 1), kept or switched from the pulse before, and a switch while the other set is still busy.
+   * - ``cg_comp_flags``
+     - A clamped output bin, an overranged output bin and an unsettled input bin in chirp mode.
+   * - ``cg_comp_mode``
+     - Gate and chirp launch mode, at the first input bin of each pulse.
+   * - ``cg_h_write``
+     - An H_DATA_Q write taken and one refused with PSLVERR, at the register port.
 
 A bin at zero fails ``make coverage`` unless ``dv/coverage/known_zero.txt`` lists it with its reason.
 
