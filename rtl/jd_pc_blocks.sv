@@ -267,7 +267,7 @@ module jd_pc_blocks
   // Assertions
   `JD_PC_BLOCKS_ASSERT(one_bin_per_slot_a, in_valid |=> !in_valid)
   `JD_PC_BLOCKS_ASSERT(sop_at_or_after_slot_a,
-                       in_sop |-> in_addr_t'(sop_base - slot_i) < in_addr_t'(InLanes))
+                       in_sop |-> (sop_base - slot_i) < in_addr_t'(InLanes))
   `JD_PC_BLOCKS_ASSERT(sop_after_start_a, in_sop |-> !pending_q || fire)
   `JD_PC_BLOCKS_ASSERT(feed_free_at_start_a,
                        fire |-> !active_q || (block_end && block_q == last_block_q))

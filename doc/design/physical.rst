@@ -175,11 +175,12 @@ jd_time_base (1)           earlier       yes     0    +95.2     +58.6    +891.6 
 jd_time_base (2)           release       yes     0    +76.2     +51.7    +834.4    +25.7    22,132  0       met       not kept
 jd_time_base (3)           release       yes     0    +79.9     +62.8    +764.9    +26.1    20,831  0       met       printed
 jd_pps_servo               release       yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met       not kept
+jd_pps_servo (2)           release       yes     0    +502.8    +50.1    +923.4    +19.1    24,439  0       met       printed
 jd_pulse_scheduler         release       yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met       not kept
 jd_control                 release       yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met       not kept
 =========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========  ========
 
-Every unit and reduced layout has a layout of the release that met every check, with every net routed and no DRC violation. The gauge filter and the matched filter at 8 taps missed hold at BC by a few picoseconds at their first attempt and met at their second, with a wider hold margin. The state streamer's first attempt stopped in clock tree synthesis, and its second met every check.
+In this table "release" is release 1.0. Release 1.1 changed the capture unit, the mixer, the matched filter, the trace packer, the time base, the scheduler and the control unit, so their layouts above are of the earlier RTL, and its new units (the chirp generator and the pulse compressor) have no layout yet. The PPS servo, whose RTL release 1.1 keeps, was laid out again under the current constraints as ``jd_pps_servo (2)``, on two threads beside other jobs, in 2 h 21 min. Every unit and reduced layout has a layout of release 1.0 that met every check, with every net routed and no DRC violation. The gauge filter and the matched filter at 8 taps missed hold at BC by a few picoseconds at their first attempt and met at their second, with a wider hold margin. The state streamer's first attempt stopped in clock tree synthesis, and its second met every check.
 
 Capture (2), the state streamer (2), both matched filter layouts, the trace packer (2), the time base (3) and the mixer (2) count the minimum input delay from a flip-flop clock pin, as the Constraints section describes. The other layouts were made with the stricter rule before it. The mixer (1), both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the release's RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer (1) 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too. On six threads with no other job, capture (2) took 13 min 50 s at a peak of 4.8 GB, the trace packer (2) 22 min 20 s at 6.5 GB, of which 12 min was detailed routing, the time base (3) 29 min 46 s at 7.6 GB and the mixer (2) 33 min 19 s at 8.4 GB. The mixer (2) needed 5 hold buffers and the other three none. The time base (3) and the mixer (2) were laid out again from the release so that ``make pnr-summary`` can print their rows.
 
