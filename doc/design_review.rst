@@ -254,49 +254,49 @@ The Covered by column names the tests and runs that cover each case. A run named
      - high
      - STATUS.IDLE also waits for an empty compressor (input blocks, engines, output buffer and event queue), and LAUNCH_MODE and H writes are refused until then.
      - ``top_chirp_drain``, ``top_chirp_regs``, ``top_chirp_regs_idle_edge``
-     - RESULT_DR15
+     - ``top_chirp_drain`` passed: 507 LAUNCH_MODE writes refused, STATUS.IDLE first read 1 569 cycles after the compressor's last output bin, the trace whole. ``top_chirp_regs`` and ``top_chirp_regs_idle_edge`` passed
    * - DR-16
      - P = 10 us, window 2,048 bins, an APPLY changes COMP_SET from A to B at launch n. Pulse n read H(A) until about 900 cycles after launch n + 1, when a rule like the matched filter's already let software write A, so bins 1,536 to 2,047 used new coefficients unflagged.
      - high
      - The compressor counts the pulses in flight on each set, from their bin 0 to their last H read. A write to a set of the next pulse, of the most recently launched pulse or of a pulse in flight is refused, and STATUS.COMP_BUSY shows the busy sets.
      - ``top_chirp_set_switch`` (writes to the old set on every cycle after the switch until one is taken, every bin of the last pulse on the old set compared), ``compress_set_switch``, ``regs_unit_comp_sets``
-     - RESULT_DR16
+     - ``top_chirp_set_switch`` passed: 3,159 writes to the old set refused, the first taken 1,961 cycles after the old set's last input bin, and 0 of 2,048 bins of each pulse differing from the model of its own set. ``compress_set_switch`` passed
    * - DR-17
      - DAC_LATENCY 30 cycles against SER_LATENCY 3. The launch event left the scheduler only about 5 cycles ahead of the pin, so the chirp reached the modulator about 62 ns late, and in gate mode the carrier arrived after a 10 ns gate had closed.
      - high
      - The scheduler decides every launch 48 cycles ahead, which covers the generator's path and the largest DAC_LATENCY of 63 samples. The generator gets the launch at once and the gate and the capture 48 cycles later, in their release 1.0 cycles. DAC_LATENCY is refused while armed.
      - ``top_dac_chirp_lat_d0_s0``, ``top_dac_chirp_lat_d0_s255``, ``top_dac_chirp_lat_d63_s0``, ``top_dac_chirp_lat_d63_s255``, ``top_dac_gate``, ``launch_lead``
-     - RESULT_DR17
+     - All four latency runs and ``top_dac_gate`` passed with a peak DAC error of 1 LSB, and the worst gate edge and chirp origin 187.5 ps before the grid time at their pins
    * - DR-18
      - A bin lit only in X with abs(X) = abs(Xp) = 1,000 LSB and 4 LSB of compressor error in quadrature gave an 8 mrad step error, against 4 mrad peak, where gate mode gives at most 1 mrad.
      - medium
      - The compressor's error before its last rounding is at most 1/16 LSB per part, so its output is within 0.5625 LSB of the exact value, and the word widths follow from that (see R5-3).
      - The ``compress_*`` runs against float64 and NumPy, ``chirp_phase``, ``chirp_throughput``
-     - RESULT_DR18
+     - The twelve ``compress_*`` runs passed with a worst unclamped part of 0.5126 LSB, and ``chirp_phase`` gave 0.2515 mrad RMS and 1.2830 mrad peak
    * - DR-19
      - H built as the usual linear reversal conj(h[C-1-n]) with C = 64 put wrapped values in outputs 0 to 62, shifted every other bin by 63 places (23.6 m) and lost bins 449 to 511 of each block.
      - low
      - H = conj(DFT_1024(h padded with zeros)) in bit-reversed order, a circular reversal, stated with its scaling in the specification.
      - ``chirp_points`` (each scatterer's peak on its own bin), ``compress_impulse`` (an impulse at every block position)
-     - RESULT_DR19
+     - ``chirp_points`` passed with 24 of 24 peaks on their own bin, and ``compress_impulse`` with 2,048 peaks at all 1,024 block positions
    * - R5-1
      - The word widths first written for the compressor rounded Z to 8 fraction bits ahead of the unscaled inverse FFT, which adds up to 1,024 of those rounding errors in every output, so about 0.2 % of the output parts were one step outside the 0.5625 LSB bound (worst 0.655 LSB in ``compress_longest``).
      - medium
      - Z and the inverse FFT keep 12 fraction bits (36-bit Z, 46-bit inverse parts), and the bound is stated for COMP_SHIFT from 16 to 31, below which the forward FFT's roundings can pass it with a full-range H.
      - The twelve ``compress_*`` runs
-     - RESULT_R51
+     - All twelve passed after the change. Before it they missed by one output step on about 0.2 % of parts
    * - R5-2
      - The specification gave the end of a drain of idle units as A + 513 and the cancel of a decided launch from the access cycle of the DISARM, while release 1.0 and this design give A + 514 and count from the cycle after the access cycle, where the command reaches the scheduler.
      - low
      - The specification now gives the cycles of the design, which are those of release 1.0 in gate mode.
      - ``top_chirp_regs_idle_edge``, ``top_chirp_disarm_cancel_edge``, ``top_chirp_disarm_cancel``, ``launch_cancel_edge``
-     - RESULT_R52
+     - All four passed
    * - R5-3
      - With the launch decided 48 cycles ahead, a step whose notice came before an ARM never reached the countdown, and a step checked within 48 cycles after a decision needed that launch's period, which was read only 5 cycles before the gate word.
      - high
      - The time base gives every step a notice 48 cycles ahead of its application, the scheduler holds a notice that comes before the countdown is loaded and hands it in at the ARM, and the period is read 53 cycles before the gate word. A step whose ``step_o`` comes 10 to 56 cycles after the ARM can still reach the countdown up to 47 cycles late (known issues).
      - ``launch_lead``, ``arm_held_step``, the release 1.0 runs of the timing and launch benches
-     - RESULT_R53
+     - ``launch_lead`` and ``arm_held_step`` passed, and so did the release 1.0 timing and launch runs. The exception is listed in the README's known issues
    * - R5-4
      - A launch taken straight after a pulse changed DAC_AMP for the previous pulse's last samples, because the generator's lanes read the amplitude of the newest launch.
      - medium
