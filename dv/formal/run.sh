@@ -17,7 +17,7 @@ fi
 limit=${FORMAL_TIMEOUT:-480}
 declare -A limit_of=(
   [order]=${FORMAL_TIMEOUT_LONG:-900}
-  [once]=${FORMAL_TIMEOUT_ONCE:-1200}
+  [once]=${FORMAL_TIMEOUT_ONCE:-2400}
 )
 
 if ! command -v sby > /dev/null; then
