@@ -209,7 +209,7 @@ Task               Engine       Depth      Result                               
 ``once_prove``     abc pdr      unbounded  undecided, stopped at frame 81 by a 600 s limit  600 s
 =================  ===========  =========  ===============================================  ==========
 
-Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response, after 129 s. ``once`` took from 511 s to 819 s with one or two other tasks beside it at a load average of 5 to 20, so its limit is 2,400 s. The time also depends on the order in which Yosys takes the harness's registers. A move of shared harness logic into another module, which left the netlist the same in size, made ``once`` run past 2,400 s in one try and past 3,000 s in another, so that move was not made. The time of ``once_prove`` was taken with one other task beside it, when the small RAMs still started at zero instead of having free read data. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
+Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response, after 129 s. ``once`` took from 511 s to 819 s with one or two other tasks beside it at a load average of 5 to 20, so its limit is 2,400 s. The time also depends on the order in which Yosys takes the harness's registers. A move of shared harness logic into another module, which left the netlist the same in size, made ``once`` run past 1,200 s in one try and past 3,000 s in another, so that move was not made. The time of ``once_prove`` was taken with one other task beside it, when the small RAMs still started at zero instead of having free read data. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
 
 The short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) is run only by name as well. In a run of ``make formal FORMAL_TASKS=map`` beside one other proof, at a load average of about 11, abc bmc3 reached step 105 of 112 and was stopped undecided by the 480 s limit of a task.
 
