@@ -226,7 +226,7 @@ package jd_ctrl_pkg;
   localparam int unsigned MinHpK = 4;
   localparam int unsigned MaxHpK = 16;
   localparam int unsigned MaxAvgLog2 = 4;
-  localparam int unsigned MinCompShift = 10;
+  localparam int unsigned MinCompShift = 16;
 
   // Check pipeline depth, from a settled shadow set to a registered verdict
   localparam int unsigned CheckLatency = 3;

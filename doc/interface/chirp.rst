@@ -125,7 +125,7 @@ Inverse FFT                            Radix-2² single-path delay feedback, bit
 Output                                 rhe to an integer and symsat15, as above
 =====================================  ==========================================================================
 
-A part of Z can need more than 36 bits only when S is below 10, so APPLY rejects COMP_SHIFT below 10 in chirp mode. The bound on v before the last rounding comes from the roundings of the forward FFT (below 2^-7 each), of Z (2^-13) and of the inverse FFT (2^-13), and from the twiddle error of 2^-23 relative to the signal. Because the inverse FFT is unscaled, the rounding errors of Z and of its twiddle products add over up to 1,024 terms of each output, which is why Z and the inverse FFT keep 12 fraction bits. Below COMP_SHIFT 16 the forward FFT's roundings and the twiddle error can take v past the bound for a full-range H. Assertions check that no word leaves its range.
+The word widths leave room for every S of 10 or more, because a part of Z can need more than 36 bits only when S is below 10. The bound on v before the last rounding comes from the roundings of the forward FFT (below 2^-7 each), of Z (2^-13) and of the inverse FFT (2^-13), and from the twiddle error of 2^-23 relative to the signal. Because the inverse FFT is unscaled, the rounding errors of Z and of its twiddle products add over up to 1,024 terms of each output, which is why Z and the inverse FFT keep 12 fraction bits. Below COMP_SHIFT 16 the forward FFT's roundings and the twiddle error can take v past the bound for a full-range H, so APPLY and ARM reject COMP_SHIFT below 16 in chirp mode. Assertions check that no word leaves its range.
 
 Timing and flags
 ~~~~~~~~~~~~~~~~
@@ -149,7 +149,7 @@ Rules
 APPLY and ARM check the following in chirp mode, in addition to the checks of the registers section.
 
 * Window: WIN_LENGTH follows the length rule of the registers section, and (WIN_OFFSET + 4·(WIN_LENGTH + COMP_BINS + 512) + 4)·15 ≤ 16·PERIOD_NS replaces the gate-mode inequality. The window, its look-ahead and one hop of margin fit in the period. Reported as the window check.
-* Field range: CHIRP_BINS and COMP_BINS from 16 to 512, COMP_SHIFT from 10 to 31, and a sweep that starts and ends within ±0x1800_0000 (±100 MHz) of the carrier: abs(CHIRP_F0) ≤ 0x1800_0000 and abs(64·CHIRP_F0 + CHIRP_RATE·CHIRP_BINS) ≤ 64·0x1800_0000. Reported as the field range check.
+* Field range: CHIRP_BINS and COMP_BINS from 16 to 512, COMP_SHIFT from 16 to 31, and a sweep that starts and ends within ±0x1800_0000 (±100 MHz) of the carrier: abs(CHIRP_F0) ≤ 0x1800_0000 and abs(64·CHIRP_F0 + CHIRP_RATE·CHIRP_BINS) ≤ 64·0x1800_0000. Reported as the field range check.
 
 In chirp mode a pulse is also reinitialized when its CHIRP_F0, CHIRP_RATE, CHIRP_BINS, COMP_BINS or COMP_SET differs from the previous pulse.
 

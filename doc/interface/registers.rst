@@ -288,7 +288,7 @@ Address  Name            Type    Reset        Fields
 0x30C    DAC_AMP         RW      4096         [12:0] amplitude of the DAC samples, 0 to 8,191
 0x310    COMP_BINS       RW      64           [9:0] compression length C in bins, 16 to 512
 0x314    COMP_SET        RW      0x0          [0] set of H coefficients
-0x318    COMP_SHIFT      RW      16           [4:0] right shift S of the compressor output, 10 to 31 in chirp mode
+0x318    COMP_SHIFT      RW      16           [4:0] right shift S of the compressor output, 16 to 31 in chirp mode
 0x340    LAUNCH_MODE     RW      0x0          [0] 0 gate, 1 chirp
 0x344    DAC_LATENCY     RW      0x0          [5:0] external DAC latency in DAC samples, 0 to 63
 0x348    H_ADDR          RW      0x0          [10] set, [9:0] address

@@ -34,7 +34,7 @@ class jd_apply_rules;
     longint sweep_end = 64 * longint'(cfg.chirp_f0) + longint'(cfg.chirp_rate) * longint'(cfg.chirp_bins);
     longint limit = 64'h1800_0000;
     if (cfg.chirp_bins < 16 || cfg.chirp_bins > 512 || cfg.comp_bins < 16 || cfg.comp_bins > 512) return 0;
-    if (cfg.comp_shift < 10 || cfg.comp_shift > 31) return 0;
+    if (cfg.comp_shift < 16 || cfg.comp_shift > 31) return 0;
     if (longint'(cfg.chirp_f0) > limit || longint'(cfg.chirp_f0) < -limit) return 0;
     return sweep_end <= 64 * limit && sweep_end >= -64 * limit;
   endfunction

@@ -591,7 +591,7 @@ task automatic chirp_check_limits();
   logic [3:0] period = 4'(jd_const("JD_REASON_PERIOD"));
   logic [3:0] trace = 4'(jd_const("JD_REASON_TRACE"));
   int unsigned lengths[6] = '{0, 15, 16, 512, 513, 1023};
-  int unsigned shifts[4] = '{0, 9, 10, 31};
+  int unsigned shifts[5] = '{0, 10, 15, 16, 31};
   int unsigned look_aheads[4] = '{16, 64, 511, 512};
   $display("tb_regs: chirp-mode checks at their limits");
   set_mode(1'b1);
@@ -619,7 +619,7 @@ task automatic chirp_check_limits();
     int unsigned shift = shifts[i];
     k = b;
     k.comp_shift = shift;
-    apply_chirp_expect($sformatf("COMP_SHIFT %0d", shift), g, k, shift >= 10 ? 4'h0 : range);
+    apply_chirp_expect($sformatf("COMP_SHIFT %0d", shift), g, k, shift >= 16 ? 4'h0 : range);
   end
 
   // Start offset at and past the half-band edge, with no sweep
@@ -804,7 +804,7 @@ function automatic void random_chirp_set(inout tb_cfg_t c, inout tb_chirp_t k);
   longint limit = 64 * longint'(jd_const("JD_MAX_SWEEP_OFFSET"));
   k.chirp_bins = $urandom_range(16, 512);
   k.comp_bins = $urandom_range(16, 512);
-  k.comp_shift = $urandom_range(10, 31);
+  k.comp_shift = $urandom_range(16, 31);
   k.comp_set = $urandom_range(0, 1);
   k.dac_amp = $urandom_range(0, 8191);
   k.f0 = 32'($urandom_range(0, 32'h3000_0000)) - 32'h1800_0000;
@@ -819,7 +819,7 @@ function automatic void random_chirp_set(inout tb_cfg_t c, inout tb_chirp_t k);
   case (pick)
     0: k.chirp_bins = $urandom_range(0, 1) ? $urandom_range(0, 17) : $urandom_range(510, 1023);
     1: k.comp_bins = $urandom_range(0, 1) ? $urandom_range(0, 17) : $urandom_range(510, 1023);
-    2: k.comp_shift = $urandom_range(0, 11);
+    2: k.comp_shift = $urandom_range(0, 17);
     3: k.f0 = ($urandom_range(0, 1) ? 32'h1800_0000 : -32'sh1800_0000) + $urandom_range(0, 2) - 1;
     4, 5: begin
       // Put the sweep end on the limit, or one rate step past it
