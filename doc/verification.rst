@@ -260,7 +260,7 @@ The chirped launch, its DAC waveform, the drain and the compression sets are che
    * - ``top_chirp_set_switch``
      - An APPLY captured at launch n moves COMP_SET from A to B, with STATUS.ACTIVE_COMP_SET and COMP_BUSY checked before and after. H_DATA_Q of set A is written back to back until one write is taken: it must come after launch n + 1 and after pulse n's last input bin, and no later than 8 cycles after its last output bin. Every bin of the pulses on each set is compared with the impulse reference of its own set, and the two sets' models must differ.
    * - ``top_chirp_apply_reject``
-     - Each chirp-mode APPLY rejection (CHIRP_BINS and COMP_BINS 15 and 513, COMP_SHIFT 9, the sweep start and end one step past plus and minus 0x1800_0000, the largest rate, and the window one sample or one look-ahead bin too long) with its reason bits and IRQ REJECTED, each boundary that passes beside it, an ARM refused for two checks at once, and the gate width and trace header of every launch against the set in force.
+     - Each chirp-mode APPLY rejection (CHIRP_BINS and COMP_BINS 15 and 513, COMP_SHIFT 15, the sweep start and end one step past plus and minus 0x1800_0000, the largest rate, and the window one sample or one look-ahead bin too long) with its reason bits and IRQ REJECTED, each boundary that passes beside it, an ARM refused for two checks at once, and the gate width and trace header of every launch against the set in force.
    * - ``top_chirp_regs``
      - VERSION and the reset values of the new registers, the field widths, H_DATA_I staged and H_DATA_Q read as 0, H_ADDR counting to the end of each set and wrapping, LAUNCH_MODE refused with ENABLE set and while STATUS.IDLE is 0, DAC_LATENCY refused while armed and right behind an ARM and taken once disarmed, H_DATA_Q refused on the next pulse's set and while APPLY is pending and taken on the free set, and a gate-mode ARM with the chirp fields out of range accepted.
    * - ``top_chirp_regs_idle_edge``

@@ -753,7 +753,7 @@
           1: begin bad.chirp_bins = 513; what = "CHIRP_BINS 513"; end
           2: begin bad.comp_bins = 15; what = "COMP_BINS 15"; end
           3: begin bad.comp_bins = 513; what = "COMP_BINS 513"; end
-          4: begin bad.comp_shift = 9; what = "COMP_SHIFT 9"; end
+          4: begin bad.comp_shift = 15; what = "COMP_SHIFT 15"; end
           5: begin bad.chirp_f0 = 32'sh1800_0001; what = "sweep start +0x1800_0001"; end
           6: begin bad.chirp_f0 = -32'sh1800_0001; what = "sweep start -0x1800_0001"; end
           7: begin
@@ -801,9 +801,9 @@
           3: begin
             bad.chirp_bins = 16;
             bad.comp_bins = 512;
-            bad.comp_shift = 10;
+            bad.comp_shift = 16;
             bad.comp_set = 1;
-            what = "CHIRP_BINS 16, COMP_BINS 512, COMP_SHIFT 10, set B";
+            what = "CHIRP_BINS 16, COMP_BINS 512, COMP_SHIFT 16, set B";
           end
           default: begin bad.chirp_bins = 512; bad.comp_bins = 16; what = "CHIRP_BINS 512, COMP_BINS 16"; end
         endcase

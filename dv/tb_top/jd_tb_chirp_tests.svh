@@ -88,7 +88,7 @@
       gain = $sqrt(sum4 / sum2);
       if (choose_shift) begin
         int shift = int'($floor($ln(gain) / $ln(2.0) + 0.5));
-        if (shift < 14) shift = 14;
+        if (shift < 16) shift = 16;
         if (shift > 31) shift = 31;
         cfg.comp_shift = shift;
       end
