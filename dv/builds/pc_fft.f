@@ -8,6 +8,7 @@ rtl/jd_pc_cmul.sv
 rtl/jd_pc_fft_rotate.sv
 rtl/jd_pc_fft_stage.sv
 rtl/jd_pc_fft.sv
++incdir+dv/env
 dv/tb_pc_fft/tb_pc_fft_pkg.sv
 dv/tb_pc_fft/tb_pc_fft_lane.sv
 dv/tb_pc_fft/tb_pc_fft.sv

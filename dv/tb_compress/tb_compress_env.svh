@@ -2,7 +2,7 @@
 
 class comp_env;
   virtual tb_compress_if vif;
-  comp_rng rng;
+  jd_bench_rng rng;
   comp_stats stats;
   jd_comp_model model;
   jd_comp_model plan;

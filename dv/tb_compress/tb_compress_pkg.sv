@@ -4,6 +4,7 @@ package tb_compress_pkg;
 
   import jd_pkg::*;
 
+  `include "jd_bench_rng.svh"
   `include "jd_comp_model.svh"
 
   localparam int Latency = CompLatency;
@@ -22,52 +23,6 @@ package tb_compress_pkg;
 
   // Cycles between H writes, as an APB access takes at least two
   localparam int WriteSpacing = 2;
-
-  // Deterministic generator, xorshift64*
-  class comp_rng;
-    longint unsigned state;
-
-    function new(longint unsigned seed);
-      state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678_9ABC_DEF1;
-      if (state == 0) state = 1;
-    endfunction
-
-    function longint unsigned next64();
-      state ^= state >> 12;
-      state ^= state << 25;
-      state ^= state >> 27;
-      return state * 64'h2545_F491_4F6C_DD1D;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return int'(next64() % longint'(limit));
-    endfunction
-
-    function int range(int low, int high);
-      return low + int'(next64() % longint'(high - low + 1));
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-
-    function real uniform();
-      return real'(next64() >> 11) / 9007199254740992.0;
-    endfunction
-
-    function real gauss();
-      real u1 = uniform();
-      real u2 = uniform();
-      if (u1 < 1.0e-300) u1 = 1.0e-300;
-      return $sqrt(-2.0 * $ln(u1)) * $cos(TwoPi * u2);
-    endfunction
-
-    function logic [511:0] noise();
-      logic [511:0] bits;
-      for (int k = 0; k < 8; k++) bits[64*k+:64] = next64();
-      return bits;
-    endfunction
-  endclass
 
   // One pulse: its settings, input bins and what came out
   class comp_pulse;
@@ -183,11 +138,11 @@ package tb_compress_pkg;
 
   // Builds references and H sets
   class comp_coef;
-    comp_rng rng;
+    jd_bench_rng rng;
     jd_comp_model scratch;
     string built[$];
 
-    function new(comp_rng rng);
+    function new(jd_bench_rng rng);
       this.rng = rng;
       scratch  = new();
     endfunction
@@ -559,7 +514,7 @@ package tb_compress_pkg;
   // Drives the bins, the ring and the H writes
   class comp_driver;
     virtual tb_compress_if vif;
-    comp_rng rng;
+    jd_bench_rng rng;
     comp_stats stats;
     jd_comp_model model;
     comp_scoreboard scoreboard;
@@ -581,8 +536,8 @@ package tb_compress_pkg;
     int hold_before;
     string dump_dir;
 
-    function new(virtual tb_compress_if vif, comp_rng rng, comp_stats stats, jd_comp_model model,
-                 comp_scoreboard scoreboard);
+    function new(virtual tb_compress_if vif, jd_bench_rng rng, comp_stats stats,
+                 jd_comp_model model, comp_scoreboard scoreboard);
       this.vif = vif;
       this.rng = rng;
       this.stats = stats;

@@ -4,6 +4,8 @@ package tb_demod_pkg;
 
   import jd_pkg::*;
 
+  `include "jd_bench_rng.svh"
+
   // Cycles from a dc_i beat to its record request and to its dm_o beat
   localparam int unsigned RequestLatency = 1;
   localparam int unsigned OutputLatency = 40;
@@ -25,41 +27,6 @@ package tb_demod_pkg;
 
   localparam real TwoPi = 6.283185307179586;
   localparam int unsigned Watchdog = 2_000_000;
-
-  // Deterministic generator, xorshift64*
-  class demod_rng;
-    longint unsigned state;
-
-    function new(longint unsigned seed);
-      state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678_9ABC_DEF1;
-      if (state == 0) state = 1;
-    endfunction
-
-    function longint unsigned next64();
-      state ^= state >> 12;
-      state ^= state << 25;
-      state ^= state >> 27;
-      return state * 64'h2545_F491_4F6C_DD1D;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return int'(next64() % longint'(limit));
-    endfunction
-
-    function int range(int low, int high);
-      return low + int'(next64() % longint'(high - low + 1));
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-
-    function logic [511:0] noise();
-      logic [511:0] bits;
-      for (int k = 0; k < 8; k++) bits[64*k+:64] = next64();
-      return bits;
-    endfunction
-  endclass
 
   // One bin as driven, with its record and the pulse's settings
   class demod_stim;
@@ -313,12 +280,12 @@ package tb_demod_pkg;
 
   // Stimulus: random pulses and directed corners
   class demod_gen;
-    demod_rng rng;
+    jd_bench_rng rng;
     int pulse_count;
     int ring_start;
     logic [SeqWidth-1:0] seq;
 
-    function new(demod_rng rng);
+    function new(jd_bench_rng rng);
       this.rng = rng;
       pulse_count = 0;
       ring_start = rng.range(0, 3);
@@ -598,7 +565,7 @@ package tb_demod_pkg;
   // Drives dc_i beats and the ring entries
   class demod_driver;
     virtual tb_demod_if vif;
-    demod_rng rng;
+    jd_bench_rng rng;
     demod_pulse pulses[$];
     demod_stim to_responder[$];
     demod_stim to_scoreboard[$];
@@ -608,7 +575,7 @@ package tb_demod_pkg;
     int idle;
     bit written;
 
-    function new(virtual tb_demod_if vif, demod_rng rng);
+    function new(virtual tb_demod_if vif, jd_bench_rng rng);
       this.vif = vif;
       this.rng = rng;
       pulse_pos = 0;
@@ -693,13 +660,13 @@ package tb_demod_pkg;
   // Answers record requests after the fixed latency
   class demod_responder;
     virtual tb_demod_if vif;
-    demod_rng rng;
+    jd_bench_rng rng;
     demod_model model;
     demod_stim expected[$];
     demod_stim pending[$];
     longint due[$];
 
-    function new(virtual tb_demod_if vif, demod_rng rng, demod_model model);
+    function new(virtual tb_demod_if vif, jd_bench_rng rng, demod_model model);
       this.vif   = vif;
       this.rng   = rng;
       this.model = model;
@@ -785,7 +752,7 @@ package tb_demod_pkg;
   // Environment and test sequence
   class demod_env;
     virtual tb_demod_if vif;
-    demod_rng rng;
+    jd_bench_rng rng;
     demod_stats stats;
     demod_model model;
     demod_gen gen;

@@ -49,7 +49,7 @@ module tb_pc_fft_lane
   );
 
   fft_shape shape;
-  fft_rng rng;
+  jd_bench_rng rng;
   fft_stimulus stimulus;
   fft_reference reference;
   fft_stats stats;
@@ -128,7 +128,7 @@ module tb_pc_fft_lane
             Length / 3 + 0.5
         };
         for (int k = 0; k < 6; k++) frequencies.push_back(real'(rng.below(Length)));
-        for (int k = 0; k < 4; k++) frequencies.push_back(real'(rng.below(Length)) + rng.unit());
+        for (int k = 0; k < 4; k++) frequencies.push_back(real'(rng.below(Length)) + rng.uniform());
         foreach (frequencies[k]) begin
           blocks.push_back(stimulus.tone(frequencies[k], draw_gap()));
         end

@@ -2,42 +2,14 @@
 
 package tb_pc_fft_pkg;
 
+  `include "jd_bench_rng.svh"
+
   localparam real TwoPi = 6.283185307179586;
   localparam real Sqrt2 = 1.4142135623730951;
 
   // Twiddle error of a 22-bit fraction, relative, and the slack for second-order terms
   localparam real TwiddleError = Sqrt2 * 2.0 ** (-23);
   localparam real BoundSlack = 1.0 + 2.0 ** (-20);
-
-  // Deterministic generator, xorshift64*
-  class fft_rng;
-    longint unsigned state;
-
-    function new(longint unsigned seed);
-      state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678_9ABC_DEF1;
-      if (state == 0) state = 1;
-    endfunction
-
-    function longint unsigned next64();
-      state ^= state >> 12;
-      state ^= state << 25;
-      state ^= state >> 27;
-      return state * 64'h2545_F491_4F6C_DD1D;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return int'(next64() % longint'(limit));
-    endfunction
-
-    // Uniform integer from low to high
-    function longint span(longint low, longint high);
-      return low + longint'(next64() % longint'(high - low + 1));
-    endfunction
-
-    function real unit();
-      return real'(next64() >> 11) / 9007199254740992.0;
-    endfunction
-  endclass
 
   function automatic int unsigned bit_reverse(int unsigned value, int unsigned bits);
     int unsigned result = 0;
@@ -113,9 +85,9 @@ package tb_pc_fft_pkg;
   // Stimulus blocks
   class fft_stimulus;
     fft_shape shape;
-    fft_rng   rng;
+    jd_bench_rng rng;
 
-    function new(fft_shape shape, fft_rng rng);
+    function new(fft_shape shape, jd_bench_rng rng);
       this.shape = shape;
       this.rng   = rng;
     endfunction
@@ -128,7 +100,7 @@ package tb_pc_fft_pkg;
 
     // A full-scale sample of random phase
     function void random_point(output longint re, output longint im);
-      real angle = TwoPi * rng.unit();
+      real angle = TwoPi * rng.uniform();
       real radius = shape.inverse ? shape.magnitude_max - 1.0 : real'(shape.part_max);
       re = clamp(longint'($floor(radius * $cos(angle) + 0.5)));
       im = clamp(longint'($floor(radius * $sin(angle) + 0.5)));
@@ -149,7 +121,7 @@ package tb_pc_fft_pkg;
     // Tone at frequency bin plus a fraction, of full amplitude
     function fft_block tone(real frequency, int unsigned gap);
       fft_block block = new("tone", shape.length, gap);
-      real phase = TwoPi * rng.unit();
+      real phase = TwoPi * rng.uniform();
       real radius = shape.inverse ? shape.magnitude_max - 1.0 : real'(shape.part_max);
       foreach (block.re[n]) begin
         real angle = phase + TwoPi * frequency * n / shape.length;
