@@ -309,6 +309,8 @@ The chirped launch, its DAC waveform, the drain and the compression sets are che
      - 24 pulses each with random widths from 1 bin up (including 511, 512, 513 and 1,024), reference lengths, sets, shifts, gaps, overrange flags and unsettled heads, and sets rewritten between pulses.
    * - ``compress_longest``
      - The longest window with 512 reference bins, whose look-ahead bins carry bin numbers past the 17-bit field, followed by a 32-bin pulse on the other set.
+   * - ``compress_shift16``, ``compress_shift31``
+     - COMP_SHIFT at each end of the range of the error bound, 16 and 31, with H over the whole range of its parts: set 0 random within ±131,071 with 3 % of the parts at the limits, set 1 with every part at ±131,071, and for the seventh pulse set 0 rewritten with a 512-bin chirp reference whose largest part is 128,178 after scaling. Eight pulses of 1,600 bins take full-scale input, random within ±16,383 or with every part at ±16,383. At COMP_SHIFT 16 four of the pulses are scaled down until their RMS output part is 6,000 LSB, so that most parts stay unclamped, and at 31 every pulse stays at full scale. Every part that is not clamped must be within 0.5625 LSB of the float64 result, in the testbench and in ``check_compress.py``, and both require more than half of the parts to be unclamped with an exact value that cannot round to 0.
    * - ``pc_fft_impulse``
      - At the FFT engine bench, on the forward and inverse engines at 1,024 and at 64 points: impulses at every position of the input stream, mostly back to back, at the full-scale corners with the most negative code included.
    * - ``pc_fft_tone``

@@ -43,3 +43,11 @@ compress_random_seed2_POST := $(compress_check)
 # The longest window, whose look-ahead bins carry bin numbers past the 17-bit field
 $(call test_run,compress_longest,compress,+seed=42 +test=longest)
 compress_longest_POST := $(compress_check)
+
+# Both ends of the shift range of the error bound with full-range H sets and full-scale input, most
+# parts unclamped and away from zero
+$(call test_run,compress_shift16,compress,+seed=43 +test=shift_end +comp_shift=16)
+compress_shift16_POST := $(compress_check) --min-active 0.5
+
+$(call test_run,compress_shift31,compress,+seed=44 +test=shift_end +comp_shift=31)
+compress_shift31_POST := $(compress_check) --min-active 0.5

@@ -126,6 +126,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("dump", help="folder written by the compressor testbench")
     parser.add_argument("--peaks", action="store_true", help="check the peak bin of every point scatterer")
+    parser.add_argument("--min-active", type=float, default=0.0,
+                        help="least fraction of checked parts that are unclamped and away from zero")
     args = parser.parse_args()
     failures = []
 
@@ -145,7 +147,7 @@ def main():
 
     worst = 0.0
     model_gap = 0.0
-    bins = clamped = zeroed = peaks = 0
+    bins = clamped = edge = zeroed = peaks = parts_checked = active = 0
     for pulse in pulses:
         index, width, taps = pulse["index"], pulse["width"], pulse["taps"]
         rows = inputs[inputs[:, 0] == index]
@@ -196,12 +198,15 @@ def main():
                 if got.any():
                     fail(f"pulse {index} bin {b}: {got.tolist()}, expected zero for an unsettled input")
             else:
+                parts_checked += 4
                 if (got < low[b]).any() or (got > high[b]).any():
                     fail(f"pulse {index} bin {b}: {got.tolist()} against exact {np.round(parts[b], 4).tolist()}")
                 both = low_clamped[b] & high_clamped[b]
                 either = low_clamped[b] | high_clamped[b]
                 clamped += int(both.sum())
+                edge += int((either & ~both).sum())
                 free = ~either
+                active += int((free & ((low[b] > 0) | (high[b] < 0))).sum())
                 if free.any():
                     worst = max(worst, float(np.abs(got[free] - parts[b][free]).max()))
                 sat_must = bool(both.any())
@@ -228,6 +233,11 @@ def main():
 
     print(f"{len(pulses)} pulses, {bins} bins checked, {clamped} clamped parts, {zeroed} zeroed bins")
     print(f"worst error of an unclamped part {worst:.4f} LSB (bound {OUTPUT_BOUND})")
+    if parts_checked:
+        print(f"{parts_checked} parts of bins not zeroed: {active / parts_checked:.1%} unclamped and away from zero, "
+              f"{(clamped + edge) / parts_checked:.1%} clamped or at the clamp edge")
+    if active < args.min_active * parts_checked or (args.min_active > 0 and active == 0):
+        fail(f"{active} of {parts_checked} parts unclamped and away from zero, below {args.min_active:.0%}")
     print(f"testbench model against this script: largest difference {model_gap:.3e} LSB")
     if args.peaks:
         print(f"{peaks} scatterer peaks checked")

@@ -13,6 +13,7 @@ class comp_env;
   string dump_dir;
   string known_issue;
   int seed;
+  int comp_shift;
   int pulse_count;
   longint tick;
   longint max_cycles;
@@ -28,6 +29,7 @@ class comp_env;
     if (!$value$plusargs("dump_dir=%s", dump_dir)) dump_dir = "";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     if (!$value$plusargs("known_issue=%s", known_issue)) known_issue = "";
+    if (!$value$plusargs("comp_shift=%d", comp_shift)) comp_shift = 31;
     rng = new(longint'(seed));
     stats = new();
     model = new();
@@ -68,6 +70,12 @@ class comp_env;
              taps, peak);
   endfunction
 
+  function void show_set(int set, string kind, const ref int h_i[Length],
+                         const ref int h_q[Length]);
+    $display("[%0d] set %0d queued: %s, largest H part %0d", tick, set, kind, coef.largest_part(
+             h_i, h_q));
+  endfunction
+
   function comp_pulse new_pulse(string kind, int win_length, int comp_bins, int set);
     comp_pulse p = new();
     p.kind = kind;
@@ -80,16 +88,15 @@ class comp_env;
     return p;
   endfunction
 
-  // Pick the shift that brings the largest exact part, or the RMS part, to `target` or below
-  function void auto_shift(comp_pulse p, real target, bit rms);
+  // Measure the largest and the RMS exact part at `shift`, with the H sets as queued
+  function void plan_level(comp_pulse p, int shift, output real largest, output real rms);
     real x_re[$];
     real x_im[$];
     real y_re[$];
     real y_im[$];
-    real largest = 0.0;
     real power = 0.0;
     int count = 0;
-    int shift = 16;
+    largest = 0.0;
     for (int channel = 0; channel < 2; channel++) begin
       x_re.delete();
       x_im.delete();
@@ -97,7 +104,7 @@ class comp_env;
         x_re.push_back(real'(p.part[2*channel][n]));
         x_im.push_back(real'(p.part[2*channel+1][n]));
       end
-      plan.correlate(p.set, 0, p.win_length, p.comp_bins, x_re, x_im, y_re, y_im);
+      plan.correlate(p.set, shift, p.win_length, p.comp_bins, x_re, x_im, y_re, y_im);
       foreach (y_re[b]) begin
         if (y_re[b] > largest) largest = y_re[b];
         if (-y_re[b] > largest) largest = -y_re[b];
@@ -107,7 +114,16 @@ class comp_env;
         count += 2;
       end
     end
-    if (rms) largest = $sqrt(power / count);
+    rms = $sqrt(power / count);
+  endfunction
+
+  // Pick the shift that brings the largest exact part, or the RMS part, to `target` or below
+  function void auto_shift(comp_pulse p, real target, bit rms);
+    real largest;
+    real level;
+    int  shift = 16;
+    plan_level(p, 0, largest, level);
+    if (rms) largest = level;
     while (shift < 31 && largest / (2.0 ** shift) > target) shift++;
     p.shift = shift;
   endfunction
@@ -124,6 +140,23 @@ class comp_env;
   function void fill_random(comp_pulse p, int amplitude);
     for (int n = 0; n < p.inputs(); n++) begin
       for (int k = 0; k < 4; k++) p.part[k][n] = rng.range(-amplitude, amplitude);
+    end
+  endfunction
+
+  function void fill_corners(comp_pulse p, int amplitude);
+    for (int n = 0; n < p.inputs(); n++) begin
+      for (int k = 0; k < 4; k++) p.part[k][n] = rng.chance(50) ? amplitude : -amplitude;
+    end
+  endfunction
+
+  // Scale the input down until the RMS output part at the pulse's shift is at most `target`
+  function void fit_level(comp_pulse p, real target);
+    real largest;
+    real level;
+    plan_level(p, p.shift, largest, level);
+    if (level <= target) return;
+    for (int k = 0; k < 4; k++) begin
+      foreach (p.part[k][n]) p.part[k][n] = int'(real'(p.part[k][n]) * target / level);
     end
   endfunction
 
@@ -244,6 +277,36 @@ class comp_env;
         fill_random(p, 6);
         p.shift = 16;
         add_pulse(p);
+      end
+      "shift_end": begin
+        // Set, corner input, level fitted, reference bins
+        int plan_set[8] = '{0, 1, 0, 1, 1, 0, 0, 1};
+        bit plan_corners[8] = '{0, 1, 1, 0, 1, 1, 1, 1};
+        bit plan_fit[8] = '{0, 1, 1, 0, 1, 1, 0, 0};
+        int plan_bins[8] = '{512, 16, 257, 512, 64, 16, 512, 200};
+        if (comp_shift < 16 || comp_shift > 31) begin
+          $display("TEST FAILED: COMP_SHIFT %0d outside the range of the error bound", comp_shift);
+          $finish;
+        end
+        coef.full_range(h_i, h_q);
+        load_set(0, h_i, h_q);
+        show_set(0, "random over the full range", h_i, h_q);
+        coef.full_range(h_i, h_q, 100);
+        load_set(1, h_i, h_q);
+        show_set(1, "every part at the limit", h_i, h_q);
+        for (int k = 0; k < 8; k++) begin
+          if (k == 6) begin
+            coef.build("chirp", 512, HLimit, h_i, h_q, h_re, h_im);
+            load_set(0, h_i, h_q);
+            show_set(0, "chirp reference of 512 taps", h_i, h_q);
+          end
+          p = new_pulse($sformatf("shift %0d", comp_shift), 1600, plan_bins[k], plan_set[k]);
+          p.shift = comp_shift;
+          if (plan_corners[k]) fill_corners(p, OutLimit);
+          else fill_random(p, OutLimit);
+          if (plan_fit[k]) fit_level(p, 6000.0);
+          add_pulse(p);
+        end
       end
       "flags": begin
         int positions[$];
@@ -600,6 +663,7 @@ class comp_env;
 
   function void report();
     int positions = 0;
+    int valued = stats.parts - 4 * stats.zeroed;
     foreach (stats.positions[m]) positions += stats.positions[m];
     $display(
         "[%0d] %0d pulses, %0d bins, %0d parts checked, %0d clamped, %0d at the clamp edge, %0d zeroed",
@@ -615,6 +679,10 @@ class comp_env;
     end
     $display("[%0d] worst error %.4f LSB (bound %.4f) at %s, exact %.4f", tick, stats.worst,
              OutputBound, stats.worst_where, stats.worst_value);
+    $display(
+        "[%0d] of %0d parts in bins not zeroed, %0d unclamped and away from zero (%.1f %%), %.1f %% clamped or at the clamp edge, largest unclamped exact %.1f",
+        tick, valued, stats.active, 100.0 * stats.active / (valued > 0 ? valued : 1),
+        100.0 * (stats.clamped + stats.edge_parts) / (valued > 0 ? valued : 1), stats.largest_free);
     require(stats.bin_count > 0, "no bin checked");
     require(stats.pulses_done == driver.next_pulse - stats.abandoned,
             "every started pulse left whole");
@@ -633,6 +701,9 @@ class comp_env;
     if (test == "bypass") require(stats.bypass_bins > 1000, "gate-mode bins passed");
     if (test == "flags")
       require(stats.zeroed > 0 && stats.ovr_bins > 0, "zeroed and overranged bins");
+    if (test == "shift_end") begin
+      require(2 * stats.active > valued, "most parts unclamped and away from zero");
+    end
     if (test == "fullscale" || test == "tones") begin
       require(stats.clamped > 0, "clamped parts");
       require(stats.sat_bins > 0, "sat_bin events");

@@ -108,6 +108,8 @@ package tb_compress_pkg;
     int starts_after_reset;
     int writes_after_reset;
     int abandoned;
+    int active;
+    real largest_free;
     real worst;
     string worst_where;
     real worst_value;
@@ -167,20 +169,24 @@ package tb_compress_pkg;
       end
     endfunction
 
-    // Scale a reference so that its largest H part is `peak`, and return H in memory order
-    function void build(string kind, int taps, int peak, output int h_i[Length],
-                        output int h_q[Length], ref real h_re[$], ref real h_im[$]);
-      int  largest = 0;
-      real scale;
-      shape(kind, taps, h_re, h_im);
-      scratch.load_reference(0, taps, h_re, h_im, h_i, h_q);
+    function int largest_part(const ref int h_i[Length], const ref int h_q[Length]);
+      int largest = 0;
       for (int a = 0; a < Length; a++) begin
         if (h_i[a] > largest) largest = h_i[a];
         if (-h_i[a] > largest) largest = -h_i[a];
         if (h_q[a] > largest) largest = h_q[a];
         if (-h_q[a] > largest) largest = -h_q[a];
       end
-      scale = real'(peak) / real'(largest + 1);
+      return largest;
+    endfunction
+
+    // Scale a reference so that its largest H part is `peak`, and return H in memory order
+    function void build(string kind, int taps, int peak, output int h_i[Length],
+                        output int h_q[Length], ref real h_re[$], ref real h_im[$]);
+      real scale;
+      shape(kind, taps, h_re, h_im);
+      scratch.load_reference(0, taps, h_re, h_im, h_i, h_q);
+      scale = real'(peak) / real'(largest_part(h_i, h_q) + 1);
       foreach (h_re[j]) begin
         h_re[j] *= scale;
         h_im[j] *= scale;
@@ -201,13 +207,14 @@ package tb_compress_pkg;
       built.push_back(text);
     endfunction
 
-    // Random H over the whole range, with the extremes placed
-    function void full_range(output int h_i[Length], output int h_q[Length]);
+    // Random H over the whole range, with `extremes` percent of the parts placed at the limits
+    function void full_range(output int h_i[Length], output int h_q[Length],
+                             input int unsigned extremes = 3);
       for (int a = 0; a < Length; a++) begin
         h_i[a] = rng.range(-HLimit, HLimit);
         h_q[a] = rng.range(-HLimit, HLimit);
-        if (rng.chance(3)) h_i[a] = rng.chance(50) ? HLimit : -HLimit;
-        if (rng.chance(3)) h_q[a] = rng.chance(50) ? HLimit : -HLimit;
+        if (rng.chance(extremes)) h_i[a] = rng.chance(50) ? HLimit : -HLimit;
+        if (rng.chance(extremes)) h_q[a] = rng.chance(50) ? HLimit : -HLimit;
       end
     endfunction
   endclass
@@ -316,6 +323,9 @@ package tb_compress_pkg;
           sat_may = 1'b1;
           stats.edge_parts++;
         end else begin
+          if (low > 0 || high < 0) stats.active++;
+          if (e > stats.largest_free) stats.largest_free = e;
+          if (-e > stats.largest_free) stats.largest_free = -e;
           err = real'(got[k]) - e;
           if (err < 0) err = -err;
           if (err > stats.worst) begin
