@@ -4,6 +4,7 @@ package tb_compress_pkg;
 
   import jd_pkg::*;
 
+  `include "jd_bench_rng.svh"
   `include "jd_comp_model.svh"
 
   localparam int Latency = CompLatency;
@@ -22,52 +23,6 @@ package tb_compress_pkg;
 
   // Cycles between H writes, as an APB access takes at least two
   localparam int WriteSpacing = 2;
-
-  // Deterministic generator, xorshift64*
-  class comp_rng;
-    longint unsigned state;
-
-    function new(longint unsigned seed);
-      state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678_9ABC_DEF1;
-      if (state == 0) state = 1;
-    endfunction
-
-    function longint unsigned next64();
-      state ^= state >> 12;
-      state ^= state << 25;
-      state ^= state >> 27;
-      return state * 64'h2545_F491_4F6C_DD1D;
-    endfunction
-
-    function int unsigned below(int unsigned limit);
-      return int'(next64() % longint'(limit));
-    endfunction
-
-    function int range(int low, int high);
-      return low + int'(next64() % longint'(high - low + 1));
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-
-    function real uniform();
-      return real'(next64() >> 11) / 9007199254740992.0;
-    endfunction
-
-    function real gauss();
-      real u1 = uniform();
-      real u2 = uniform();
-      if (u1 < 1.0e-300) u1 = 1.0e-300;
-      return $sqrt(-2.0 * $ln(u1)) * $cos(TwoPi * u2);
-    endfunction
-
-    function logic [511:0] noise();
-      logic [511:0] bits;
-      for (int k = 0; k < 8; k++) bits[64*k+:64] = next64();
-      return bits;
-    endfunction
-  endclass
 
   // One pulse: its settings, input bins and what came out
   class comp_pulse;
@@ -153,6 +108,8 @@ package tb_compress_pkg;
     int starts_after_reset;
     int writes_after_reset;
     int abandoned;
+    int active;
+    real largest_free;
     real worst;
     string worst_where;
     real worst_value;
@@ -183,11 +140,11 @@ package tb_compress_pkg;
 
   // Builds references and H sets
   class comp_coef;
-    comp_rng rng;
+    jd_bench_rng rng;
     jd_comp_model scratch;
     string built[$];
 
-    function new(comp_rng rng);
+    function new(jd_bench_rng rng);
       this.rng = rng;
       scratch  = new();
     endfunction
@@ -212,20 +169,24 @@ package tb_compress_pkg;
       end
     endfunction
 
-    // Scale a reference so that its largest H part is `peak`, and return H in memory order
-    function void build(string kind, int taps, int peak, output int h_i[Length],
-                        output int h_q[Length], ref real h_re[$], ref real h_im[$]);
-      int  largest = 0;
-      real scale;
-      shape(kind, taps, h_re, h_im);
-      scratch.load_reference(0, taps, h_re, h_im, h_i, h_q);
+    function int largest_part(const ref int h_i[Length], const ref int h_q[Length]);
+      int largest = 0;
       for (int a = 0; a < Length; a++) begin
         if (h_i[a] > largest) largest = h_i[a];
         if (-h_i[a] > largest) largest = -h_i[a];
         if (h_q[a] > largest) largest = h_q[a];
         if (-h_q[a] > largest) largest = -h_q[a];
       end
-      scale = real'(peak) / real'(largest + 1);
+      return largest;
+    endfunction
+
+    // Scale a reference so that its largest H part is `peak`, and return H in memory order
+    function void build(string kind, int taps, int peak, output int h_i[Length],
+                        output int h_q[Length], ref real h_re[$], ref real h_im[$]);
+      real scale;
+      shape(kind, taps, h_re, h_im);
+      scratch.load_reference(0, taps, h_re, h_im, h_i, h_q);
+      scale = real'(peak) / real'(largest_part(h_i, h_q) + 1);
       foreach (h_re[j]) begin
         h_re[j] *= scale;
         h_im[j] *= scale;
@@ -246,13 +207,14 @@ package tb_compress_pkg;
       built.push_back(text);
     endfunction
 
-    // Random H over the whole range, with the extremes placed
-    function void full_range(output int h_i[Length], output int h_q[Length]);
+    // Random H over the whole range, with `extremes` percent of the parts placed at the limits
+    function void full_range(output int h_i[Length], output int h_q[Length],
+                             input int unsigned extremes = 3);
       for (int a = 0; a < Length; a++) begin
         h_i[a] = rng.range(-HLimit, HLimit);
         h_q[a] = rng.range(-HLimit, HLimit);
-        if (rng.chance(3)) h_i[a] = rng.chance(50) ? HLimit : -HLimit;
-        if (rng.chance(3)) h_q[a] = rng.chance(50) ? HLimit : -HLimit;
+        if (rng.chance(extremes)) h_i[a] = rng.chance(50) ? HLimit : -HLimit;
+        if (rng.chance(extremes)) h_q[a] = rng.chance(50) ? HLimit : -HLimit;
       end
     endfunction
   endclass
@@ -361,6 +323,9 @@ package tb_compress_pkg;
           sat_may = 1'b1;
           stats.edge_parts++;
         end else begin
+          if (low > 0 || high < 0) stats.active++;
+          if (e > stats.largest_free) stats.largest_free = e;
+          if (-e > stats.largest_free) stats.largest_free = -e;
           err = real'(got[k]) - e;
           if (err < 0) err = -err;
           if (err > stats.worst) begin
@@ -559,7 +524,7 @@ package tb_compress_pkg;
   // Drives the bins, the ring and the H writes
   class comp_driver;
     virtual tb_compress_if vif;
-    comp_rng rng;
+    jd_bench_rng rng;
     comp_stats stats;
     jd_comp_model model;
     comp_scoreboard scoreboard;
@@ -581,8 +546,8 @@ package tb_compress_pkg;
     int hold_before;
     string dump_dir;
 
-    function new(virtual tb_compress_if vif, comp_rng rng, comp_stats stats, jd_comp_model model,
-                 comp_scoreboard scoreboard);
+    function new(virtual tb_compress_if vif, jd_bench_rng rng, comp_stats stats,
+                 jd_comp_model model, comp_scoreboard scoreboard);
       this.vif = vif;
       this.rng = rng;
       this.stats = stats;
