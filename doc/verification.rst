@@ -216,7 +216,7 @@ The compressor may differ from y(b)/2^S by 0.5625 LSB per part, and its own inpu
 * The phase target is checked as in gate mode: 1 mrad RMS and 4 mrad peak against float64 on the same ADC samples, over the bins above the fading threshold, from the phases in the written records.
 * Framing, every header field (including the launch mode, COMP_SET, CHIRP_BINS and COMP_BINS of header beat 2, which must be 0 in gate mode), the reinitialized and high-pass reset flags, the streamer-invalidated count and the launch edges are compared exactly. The faded, other invalid and overranged counts are exact except for bins whose fade or clamp decision lies within the error bound, which the model counts as slack. A bin more than 3 % below the fading threshold is taken as faded whatever its step, so a step near ±π on such a bin adds no slack in chirp mode.
 
-The testbench loads the matched filter in chirp mode with an interpolating low-pass (a Kaiser-windowed sinc with its cutoff at 0.4375 of the bin rate and a DC gain of 0.25) in all 16 phases. H comes from the chirp's reference at the bin rate, h(j) = Σ_t coef(0, t)·c(16·(j + 16 - t)) for j < COMP_BINS, where c is the complex envelope of the transmitted chirp in serializer bins after its origin and coef(0, t) is phase 0 of the low-pass. h is therefore the echo of a point scatterer at a bin centre as the matched filter delivers it. It is scaled so that the largest part of H is 120,000, and COMP_SHIFT is chosen as log2 of the gain that the loaded H gives white input, rounded, so that compressed backscatter keeps the level of its input. The synthesizer convolves its scatterers with the complex chirp (CHIRP_F0, CHIRP_RATE and CHIRP_BINS, origin at the launch edge at the pin) by overlap-save FFT, then heterodynes and quantizes as in gate mode.
+The testbench loads the matched filter in chirp mode with an interpolating low-pass (a Kaiser-windowed sinc with its cutoff at 0.4375 of the bin rate and a DC gain of 0.25) in all 16 phases. H comes from the chirp's reference at the bin rate, h(j) = Σ_t coef(0, t)·c(16·(j + 16 - t)) for j < COMP_BINS, where c is the complex envelope of the transmitted chirp in serializer bins after its origin and coef(0, t) is phase 0 of the low-pass. h is therefore the echo of a point scatterer at a bin centre as the matched filter delivers it. It is scaled so that the largest part of H is 120,000, and COMP_SHIFT is chosen as log2 of the gain that the loaded H gives white input, rounded and kept within the range of the compressor's error bound (16 to 31), so that compressed backscatter keeps the level of its input. The 64-bin test chirp of the chirp-mode runs gives a gain of 99,284 and COMP_SHIFT 17. The synthesizer convolves its scatterers with the complex chirp (CHIRP_F0, CHIRP_RATE and CHIRP_BINS, origin at the launch edge at the pin) by overlap-save FFT, then heterodynes and quantizes as in gate mode.
 
 .. list-table::
    :header-rows: 1
@@ -242,6 +242,8 @@ The testbench loads the matched filter in chirp mode with an interpolating low-p
      - Single full-scale converter samples on input bins 100, 400, 402 and the look-ahead bin 1,030: each flags the C output bins whose inputs include it. Every trailer's overranged count must equal the count of the span rule computed apart from the model, and CNT_OVERRANGE and CNT_COMP_SAT the model's.
    * - ``chirp_reset_midblock``
      - A reset while pulse 2 is inside the compressor (output bin 300 leaving, input bin 1,964 filling a block) and its trace is on the stream, with the partners reset. An APB access set up in cycle R, then the block armed again on the H set and matched filter loaded before the reset, which a reset keeps: one frame cut, a trace for every later launch and none left over from the reset, and every trace and record against the model.
+   * - ``chirp_mode_switch``
+     - LAUNCH_MODE set to gate, chirp, gate and chirp again, each write made after a drain with ENABLE 0 and STATUS.IDLE 1, and a write of the other mode refused while enabled. Each mode runs three pulses from its own arming on the same scene, H set and matched-filter sets. Every trace and record is compared with the model, the first pulse after each change must be reinitialized and the others not, the chirp header fields must follow the mode, and every DAC sample must match the waveform of its mode.
 
 The chirped launch, its DAC waveform, the drain and the compression sets are checked at the top level by the runs of ``tb_top`` below, the launch lead at the timing bench and the register rules at the control unit bench. The compressor and its FFT engines are checked on their own benches.
 
@@ -255,12 +257,16 @@ The chirped launch, its DAC waveform, the drain and the compression sets are che
      - Gate mode: the DAC carrier on ``aom_dac_o`` while the gate is high at the pins, over five pulses whose last ones load a new NCO increment inside their own waveform, every DAC word against the model and 0 outside the pulses. A reset is then placed in the middle of a pulse, and the port must read 0 in reset and after it.
    * - ``top_dac_chirp_lat_d0_s0``, ``top_dac_chirp_lat_d0_s255``, ``top_dac_chirp_lat_d63_s0``, ``top_dac_chirp_lat_d63_s255``
      - Chirp mode at DAC_LATENCY 0 and 63 against serializer latencies 0 and 255, with the launch edge moved by about 1.25 bins from one launch to the next: every DAC sample against the model, the waveform's origin fitted to the samples and taken to the DAC pin, and the gate edge at the serializer pin, each within one bin before its grid time, and the gate width of 16·CHIRP_BINS bins.
+   * - ``top_dac_chirp_amp_d63_s0``, ``top_dac_chirp_amp_d0_s255``, ``top_dac_gate_amp_d63_s0``, ``top_dac_gate_amp_d0_s255``
+     - Two launches at the shortest period that APPLY allows in the mode (11,877 ns in chirp mode with W = 2,560 and C = 64, set by the window check, and 10,000 ns in gate mode, set by the period check), a CHIRP_BINS of 512 or a GATE_BINS of 854, and DAC_AMP 8,191. DAC_AMP 1,000 and another CHIRP_F0 are applied at launch 0 for pulse 1. At DAC_LATENCY 63 with serializer latency 0 the capture at launch 0 falls inside pulse 0's samples, and at DAC_LATENCY 0 with serializer latency 255 before them. Every DAC sample of both pulses must be within 2 LSB of the float64 waveform, with 0 outside them, both edges on the grid, and an ARM with a period 1 ns shorter refused for the check that binds.
    * - ``top_chirp_drain``
      - ENABLE cleared right after a chirp-mode launch. LAUNCH_MODE and H set writes are tried through the drain with STATUS read after each pair. A write is refused while a later STATUS read still shows IDLE 0 and taken once an earlier read shows 1, the last pulse's trace is whole and ends before IDLE rises, IDLE rises no earlier than 512 cycles after that pulse's last compressed bin, IRQ IDLE is set, no launch is left, and the next run in gate mode has the gate-mode width.
    * - ``top_chirp_set_switch``
      - An APPLY captured at launch n moves COMP_SET from A to B, with STATUS.ACTIVE_COMP_SET and COMP_BUSY checked before and after. H_DATA_Q of set A is written back to back until one write is taken: it must come after launch n + 1 and after pulse n's last input bin, and no later than 8 cycles after its last output bin. Every bin of the pulses on each set is compared with the impulse reference of its own set, and the two sets' models must differ.
    * - ``top_chirp_apply_reject``
      - Each chirp-mode APPLY rejection (CHIRP_BINS and COMP_BINS 15 and 513, COMP_SHIFT 9, the sweep start and end one step past plus and minus 0x1800_0000, the largest rate, and the window one sample or one look-ahead bin too long) with its reason bits and IRQ REJECTED, each boundary that passes beside it, an ARM refused for two checks at once, and the gate width and trace header of every launch against the set in force.
+   * - ``top_chirp_comp_shift``
+     - An APPLY in chirp mode with COMP_SHIFT 15, one below the range of the compressor's error bound, must be refused with the field range reason, IRQ REJECTED and no PSLVERR, and the set in force (COMP_SHIFT 17) must stay. An APPLY with COMP_SHIFT 16 is then taken. Every trace and record of the six pulses is compared with the model of the set in force. Known issue: APPLY still takes COMP_SHIFT 10 to 15 in chirp mode, so the run fails at 15.
    * - ``top_chirp_regs``
      - VERSION and the reset values of the new registers, the field widths, H_DATA_I staged and H_DATA_Q read as 0, H_ADDR counting to the end of each set and wrapping, LAUNCH_MODE refused with ENABLE set and while STATUS.IDLE is 0, DAC_LATENCY refused while armed and right behind an ARM and taken once disarmed, H_DATA_Q refused on the next pulse's set and while APPLY is pending and taken on the free set, and a gate-mode ARM with the chirp fields out of range accepted.
    * - ``top_chirp_regs_idle_edge``

@@ -6,6 +6,9 @@ class jd_apply_rules;
   localparam int unsigned ReasonSelect = 4;
   localparam int unsigned ReasonRange = 8;
 
+  // Lowest COMP_SHIFT of chirp mode, where the compressor's error bound starts
+  localparam int unsigned MinCompShift = 16;
+
   // Reason bits of APPLY_STATUS that a shadow set must get, computed apart from any constraint
   // A trace count of 0 is taken as written to TRACE_COUNT, not as the environment's whole-window default.
   static function int unsigned reasons(jd_pulse_cfg cfg);
@@ -34,7 +37,7 @@ class jd_apply_rules;
     longint sweep_end = 64 * longint'(cfg.chirp_f0) + longint'(cfg.chirp_rate) * longint'(cfg.chirp_bins);
     longint limit = 64'h1800_0000;
     if (cfg.chirp_bins < 16 || cfg.chirp_bins > 512 || cfg.comp_bins < 16 || cfg.comp_bins > 512) return 0;
-    if (cfg.comp_shift < 10 || cfg.comp_shift > 31) return 0;
+    if (cfg.comp_shift < MinCompShift || cfg.comp_shift > 31) return 0;
     if (longint'(cfg.chirp_f0) > limit || longint'(cfg.chirp_f0) < -limit) return 0;
     return sweep_end <= 64 * limit && sweep_end >= -64 * limit;
   endfunction

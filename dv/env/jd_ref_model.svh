@@ -18,7 +18,7 @@ class jd_pulse_cfg;
   int unsigned out_shift = 8;
   int unsigned gate_bins = 43;
 
-  // Chirped launch and compression, used when chirp is set. LAUNCH_MODE is static, so a run keeps one mode.
+  // Chirped launch and compression, used when chirp is set. LAUNCH_MODE changes only between armings.
   bit chirp = 0;
   int chirp_f0 = 0;
   int chirp_rate = 0;

@@ -15,3 +15,6 @@ $(call test_run,chirp_refused,top,+seed=86 +test=chirp_refused +max_cycles=20000
 $(call test_run,chirp_faded,top,+seed=87 +test=chirp_faded +max_cycles=200000)
 $(call test_run,chirp_ovr_span,top,+seed=88 +test=chirp_ovr_span +max_cycles=200000)
 $(call test_run,chirp_reset_midblock,top,+seed=89 +test=chirp_reset_midblock +max_cycles=250000)
+
+# Gate, chirp, gate and chirp again, each mode written with the block drained
+$(call test_run,chirp_mode_switch,top,+seed=90 +test=chirp_mode_switch +dac_latency=20 +max_cycles=400000)

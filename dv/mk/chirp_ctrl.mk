@@ -26,3 +26,17 @@ $(call test_run,top_chirp_regs_idle_edge,top,+seed=91 +test=chirp_regs +idle_edg
 
 $(call test_run,top_chirp_disarm_cancel_edge,top,+seed=92 +test=chirp_disarm_cancel +cancel_edge +dac_latency=63 \
 	+ser_latency=0 +max_cycles=400000)
+
+# Two launches at the shortest period, the second with another DAC_AMP, with launch 0's APPLY capture inside the
+# first pulse's samples (DAC ahead of the gate) and before them (gate ahead of the DAC)
+$(call test_run,top_dac_chirp_amp_d63_s0,top,+seed=93 +test=dac_amp_change +chirp +dac_latency=63 +ser_latency=0 \
+	+max_cycles=150000)
+$(call test_run,top_dac_chirp_amp_d0_s255,top,+seed=94 +test=dac_amp_change +chirp +dac_latency=0 +ser_latency=255 \
+	+max_cycles=150000)
+$(call test_run,top_dac_gate_amp_d63_s0,top,+seed=95 +test=dac_amp_change +dac_latency=63 +ser_latency=0 \
+	+max_cycles=150000)
+$(call test_run,top_dac_gate_amp_d0_s255,top,+seed=96 +test=dac_amp_change +dac_latency=0 +ser_latency=255 \
+	+max_cycles=150000)
+
+$(call test_run,top_chirp_comp_shift,top,+seed=97 +test=chirp_comp_shift +max_cycles=200000)
+top_chirp_comp_shift_XFAIL := APPLY still takes COMP_SHIFT 10 to 15 in chirp mode, below the compressor's error bound

@@ -801,9 +801,9 @@
           3: begin
             bad.chirp_bins = 16;
             bad.comp_bins = 512;
-            bad.comp_shift = 10;
+            bad.comp_shift = jd_apply_rules::MinCompShift;
             bad.comp_set = 1;
-            what = "CHIRP_BINS 16, COMP_BINS 512, COMP_SHIFT 10, set B";
+            what = $sformatf("CHIRP_BINS 16, COMP_BINS 512, COMP_SHIFT %0d, set B", bad.comp_shift);
           end
           default: begin bad.chirp_bins = 512; bad.comp_bins = 16; what = "CHIRP_BINS 512, COMP_BINS 16"; end
         endcase
@@ -817,9 +817,8 @@
       // Check the gate width and trace header of every launch against the set in force
       for (int unsigned k = 0; arm_launch + k < env.launch_pin.pulses.size(); k++) begin
         longint width = env.launch_pin.pulses[arm_launch + k].fall - env.launch_pin.rises[arm_launch + k];
-        jd_pulse_cfg now = cfg_list[0];
+        jd_pulse_cfg now = cfg_in_force(k, cfg_from, cfg_list);
         jd_trace tr = trace_of(k);
-        foreach (cfg_from[i]) if (k >= cfg_from[i]) now = cfg_list[i];
         check(width == longint'(now.gate_width()),
               $sformatf("launch %0d: gate %0d bins, expected %0d for CHIRP_BINS %0d", k, width, now.gate_width(),
                         now.chirp_bins));

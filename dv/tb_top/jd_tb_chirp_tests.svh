@@ -88,7 +88,7 @@
       gain = $sqrt(sum4 / sum2);
       if (choose_shift) begin
         int shift = int'($floor($ln(gain) / $ln(2.0) + 0.5));
-        if (shift < 14) shift = 14;
+        if (shift < int'(jd_apply_rules::MinCompShift)) shift = jd_apply_rules::MinCompShift;
         if (shift > 31) shift = 31;
         cfg.comp_shift = shift;
       end
@@ -202,9 +202,8 @@
       void'($value$plusargs("win_length=%d", cfg.win_length));
       void'($value$plusargs("comp_bins=%d", cfg.comp_bins));
 
-      // Shortest whole-ns period of the chirp window rule at this window, look-ahead and hop margin
-      cfg.period_ns = int'(((longint'(cfg.win_offset) + 4 * longint'(cfg.win_length + cfg.comp_bins + 512) + 4) *
-                            15 + 15) / 16);
+      // Take the shortest period that APPLY allows at this window, look-ahead and hop margin
+      cfg.period_ns = shortest_period(cfg);
       env.mem.rd_lat_min = 107;
       env.mem.rd_lat_max = 800;
       env.mem.w_stall_frac = 0.3;

@@ -1614,6 +1614,7 @@
           bit found;
           run_chirp_test(name, found);
           if (!found) run_chirp_ctrl_test(name, found);
+          if (!found) run_chirp_mode_test(name, found);
           check(found, {"unknown test ", name});
         end
       endcase
@@ -1625,3 +1626,4 @@
 `include "jd_tb_header_tests.svh"
 `include "jd_tb_chirp_tests.svh"
 `include "jd_tb_chirp_ctrl_tests.svh"
+`include "jd_tb_chirp_mode_tests.svh"
