@@ -11,78 +11,25 @@ module jd_dc_mul #(
     output logic signed [PWidth-1:0] p_o
 );
 
-  // One row per bit of b and a correction row
-  localparam int unsigned Rows = BWidth + 1;
-
-  function automatic int unsigned rows_after(input int unsigned level);
-    int unsigned count;
-    count = Rows;
-    for (int step = 0; step < level; step++) begin
-      count = count - count / 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned level_count();
-    int unsigned count;
-    int unsigned level;
-    count = Rows;
-    level = 0;
-    while (count > 2) begin
-      count = count - count / 3;
-      level++;
-    end
-    return level;
-  endfunction
-
-  localparam int unsigned Levels = level_count();
-
-  logic [PWidth-1:0] row[Levels+1][Rows];
-  logic [PWidth-1:0] sum_q;
-  logic [PWidth-1:0] carry_q;
+  logic [PWidth-1:0] sum;
+  logic [PWidth-1:0] carry;
   logic [PWidth-1:0] product_q;
 
-  // Sum of the constants that replace the sign extension of every row
-  localparam logic [PWidth-1:0] TopBit = {1'b1, {(PWidth - 1) {1'b0}}};
-  localparam logic [PWidth-1:0] Correction = TopBit + (TopBit >> BWidth) + (TopBit >> AWidth);
-
-  // Form the partial products without sign extension. Every product bit of one sign bit and one
-  // magnitude bit counts negative, so it is inverted and the correction row restores the sum.
-  always_comb begin
-    for (int level = 0; level <= Levels; level++) begin
-      for (int k = 0; k < Rows; k++) begin
-        row[level][k] = '0;
-      end
-    end
-    for (int k = 0; k < BWidth - 1; k++) begin
-      row[0][k] = PWidth'({!(a_i[AWidth-1] && b_i[k]), a_i[AWidth-2:0] & {(AWidth - 1) {b_i[k]}}}) << k;
-    end
-    row[0][BWidth-1] = PWidth'({a_i[AWidth-1] && b_i[BWidth-1],
-                                ~(a_i[AWidth-2:0] & {(AWidth - 1) {b_i[BWidth-1]}})}) << (BWidth - 1);
-    row[0][BWidth] = Correction;
-
-    // Reduce three rows to two at each level
-    for (int level = 0; level < Levels; level++) begin
-      for (int group = 0; group < rows_after(level) / 3; group++) begin
-        row[level+1][2*group] = row[level][3*group] ^ row[level][3*group+1] ^ row[level][3*group+2];
-        row[level+1][2*group+1] = ((row[level][3*group] & row[level][3*group+1])
-            | (row[level][3*group] & row[level][3*group+2])
-            | (row[level][3*group+1] & row[level][3*group+2])) << 1;
-      end
-      for (int k = 3 * (rows_after(level) / 3); k < rows_after(level); k++) begin
-        row[level+1][k-rows_after(level)/3] = row[level][k];
-      end
-    end
-  end
-
   // Keep the product in carry-save form for one stage
-  always_ff @(posedge clk_i) begin
-    sum_q   <= row[Levels][0];
-    carry_q <= row[Levels][1];
-  end
+  jd_csa_mul #(
+      .AWidth(AWidth),
+      .BWidth(BWidth)
+  ) u_csa (
+      .clk_i  (clk_i),
+      .en_i   (1'b1),
+      .a_i    (a_i),
+      .b_i    (b_i),
+      .sum_o  (sum),
+      .carry_o(carry)
+  );
 
   always_ff @(posedge clk_i) begin
-    product_q <= sum_q + carry_q;
+    product_q <= sum + carry;
   end
 
   assign p_o = product_q;
