@@ -9,6 +9,7 @@ module jd_pc_delay #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic             rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             en_i,
     input  logic [Width-1:0] data_i,
     output logic [Width-1:0] data_o
 );
@@ -23,9 +24,11 @@ module jd_pc_delay #(
     logic [Width-1:0] line_q[Depth];
 
     always_ff @(posedge clk_i) begin
-      line_q[0] <= data_i;
-      for (int k = 1; k < Depth; k++) begin
-        line_q[k] <= line_q[k-1];
+      if (en_i) begin
+        line_q[0] <= data_i;
+        for (int k = 1; k < Depth; k++) begin
+          line_q[k] <= line_q[k-1];
+        end
       end
     end
 
@@ -44,14 +47,16 @@ module jd_pc_delay #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ptr_q <= '0;
-      end else begin
+      end else if (en_i) begin
         ptr_q <= (ptr_q == LastSlot) ? '0 : ptr_q + 1'b1;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      read_q <= ring_q[ptr_q];
-      ring_q[ptr_q] <= data_i;
+      if (en_i) begin
+        read_q <= ring_q[ptr_q];
+        ring_q[ptr_q] <= data_i;
+      end
     end
 
     assign data_o = read_q;
@@ -86,7 +91,7 @@ module jd_pc_delay #(
       if (!rst_ni) begin
         write_q <= 1'b0;
         addr_q  <= '0;
-      end else begin
+      end else if (en_i) begin
         write_q <= !write_q;
         if (write_q) begin
           addr_q <= (addr_q == LastWord) ? '0 : addr_q + 1'b1;
@@ -96,7 +101,7 @@ module jd_pc_delay #(
 
     // Hold the even sample until its pair arrives
     always_ff @(posedge clk_i) begin
-      if (!write_q) begin
+      if (en_i && !write_q) begin
         hold_q <= data_i;
       end
     end
@@ -112,7 +117,7 @@ module jd_pc_delay #(
         .Bits (MacroBits)
     ) u_ram (
         .clk_i  (clk_i),
-        .ce_i   (1'b1),
+        .ce_i   (en_i),
         .we_i   (write_q),
         .addr_i (addr_q),
         .wdata_i(wdata),
@@ -121,16 +126,18 @@ module jd_pc_delay #(
 
     // Register the read word in the cycle after the read
     always_ff @(posedge clk_i) begin
-      if (write_q) begin
+      if (en_i && write_q) begin
         word_q <= rdata[2*Width-1:0];
       end
     end
 
     // Send the older sample first
     always_ff @(posedge clk_i) begin
-      tail_q[0] <= write_q ? word_q[2*Width-1:Width] : word_q[Width-1:0];
-      for (int k = 1; k < Tail; k++) begin
-        tail_q[k] <= tail_q[k-1];
+      if (en_i) begin
+        tail_q[0] <= write_q ? word_q[2*Width-1:Width] : word_q[Width-1:0];
+        for (int k = 1; k < Tail; k++) begin
+          tail_q[k] <= tail_q[k-1];
+        end
       end
     end
 

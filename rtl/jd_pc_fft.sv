@@ -43,6 +43,7 @@ module jd_pc_fft
   localparam int unsigned RotatedWidth = width_after(3) - 1;
   localparam int unsigned MaxWidth = OutWidth + 1;
   localparam int unsigned LeftWidth = Stages;
+  localparam int unsigned RunWidth = $clog2(Latency + 1);
 
   if (Length < 16 || Length > TwMaxLength || (1 << Stages) != Length || Stages % 2 != 0)
   begin : g_length_check
@@ -63,6 +64,22 @@ module jd_pc_fft
   logic [LeftWidth-1:0] left_q;
   logic signed [LastWidth-1:0] last_re;
   logic signed [LastWidth-1:0] last_im;
+  logic [RunWidth-1:0] run_q;
+  logic run;
+
+  // Run from a block's first sample until its last output has left, and hold still otherwise.
+  // Every block's outputs depend on its own samples alone, so a held engine is empty.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+    end else if (valid_i) begin
+      run_q <= RunWidth'(Latency);
+    end else if (run_q != '0) begin
+      run_q <= run_q - 1'b1;
+    end
+  end
+
+  assign run = valid_i || run_q != '0;
 
   // Register the input and clear it between blocks
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,7 +87,7 @@ module jd_pc_fft
       in_first_q <= 1'b0;
       in_re_q    <= '0;
       in_im_q    <= '0;
-    end else begin
+    end else if (run) begin
       in_first_q <= valid_i && first_i;
       in_re_q    <= valid_i ? re_i : '0;
       in_im_q    <= valid_i ? im_i : '0;
@@ -125,6 +142,7 @@ module jd_pc_fft
       ) u_rotate (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
+          .en_i   (run),
           .first_i(unit_first),
           .re_i   (unit_re),
           .im_i   (unit_im),
@@ -155,6 +173,7 @@ module jd_pc_fft
       ) u_stage (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
+          .en_i   (run),
           .first_i(unit_first),
           .re_i   (unit_re),
           .im_i   (unit_im),
@@ -175,9 +194,9 @@ module jd_pc_fft
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_q <= '0;
-    end else if (first[Stages+Pairs-2]) begin
+    end else if (run && first[Stages+Pairs-2]) begin
       left_q <= LeftWidth'(Length - 1);
-    end else if (left_q != '0) begin
+    end else if (run && left_q != '0) begin
       left_q <= left_q - 1'b1;
     end
   end
@@ -203,6 +222,10 @@ module jd_pc_fft
   // Check the latency and that blocks leave whole
   `JD_PC_FFT_ASSERT(latency_a, valid_i && first_i |-> ##Latency first_o)
   `JD_PC_FFT_ASSERT(output_length_a, first_o |=> !first_o [* (Length - 1)])
+
+  // Check that the engine holds only while empty
+  `JD_PC_FFT_ASSERT(held_empty_a, !run |-> !valid_o && left_q == '0)
+  `JD_PC_FFT_ASSERT(held_a, !run |=> $stable({in_first_q, in_re_q, in_im_q, left_q}))
 
 endmodule
 // verilator lint_on SYNCASYNCNET

@@ -1,5 +1,14 @@
 // FFT twiddle rotation between stage pairs
 
+`ifndef SYNTHESIS
+`define JD_PC_FFT_ROTATE_ASSERT(label, prop) \
+  label : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`else
+`define JD_PC_FFT_ROTATE_ASSERT(label, prop)
+`endif
+
+// The reset also disables the assertions
+// verilator lint_off SYNCASYNCNET
 module jd_pc_fft_rotate #(
     parameter int unsigned Length = 1024,
     parameter int unsigned Period = 1024,
@@ -10,6 +19,7 @@ module jd_pc_fft_rotate #(
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
+    input  logic                       en_i,
     input  logic                       first_i,
     input  logic signed [ InWidth-1:0] re_i,
     input  logic signed [ InWidth-1:0] im_i,
@@ -56,7 +66,7 @@ module jd_pc_fft_rotate #(
       next_q     <= '0;
       exponent_q <= '0;
       first_q    <= '0;
-    end else begin
+    end else if (en_i) begin
       next_q     <= pos + 1'b1;
       exponent_q <= exponent;
       first_q    <= {first_q[Latency-2:0], first_i};
@@ -73,13 +83,15 @@ module jd_pc_fft_rotate #(
 
   // Wait for the twiddle
   always_ff @(posedge clk_i) begin
-    cos_q   <= cos;
-    sin_q   <= sin;
-    re_q[0] <= re_i;
-    im_q[0] <= im_i;
-    for (int k = 1; k < FetchLatency; k++) begin
-      re_q[k] <= re_q[k-1];
-      im_q[k] <= im_q[k-1];
+    if (en_i) begin
+      cos_q   <= cos;
+      sin_q   <= sin;
+      re_q[0] <= re_i;
+      im_q[0] <= im_i;
+      for (int k = 1; k < FetchLatency; k++) begin
+        re_q[k] <= re_q[k-1];
+        im_q[k] <= im_q[k-1];
+      end
     end
   end
 
@@ -90,7 +102,7 @@ module jd_pc_fft_rotate #(
     if (!rst_ni) begin
       left_q <= '0;
       live_q <= '0;
-    end else begin
+    end else if (en_i) begin
       if (first_i) begin
         left_q <= LeftWidth'(Length - 1);
       end else if (left_q != '0) begin
@@ -108,6 +120,7 @@ module jd_pc_fft_rotate #(
   ) u_cmul (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
+      .en_i  (en_i),
       .live_i(live_q[FetchLatency-1]),
       .re_i  (re_q[FetchLatency-1]),
       .im_i  (im_q[FetchLatency-1]),
@@ -119,4 +132,11 @@ module jd_pc_fft_rotate #(
 
   assign first_o = first_q[Latency-1];
 
+  // Check that a disabled rotation holds still
+  `JD_PC_FFT_ROTATE_ASSERT(held_a, !en_i |=> $stable({next_q, exponent_q, first_q, left_q, live_q,
+                                                      cos_q, sin_q}))
+
 endmodule
+// verilator lint_on SYNCASYNCNET
+
+`undef JD_PC_FFT_ROTATE_ASSERT

@@ -19,6 +19,7 @@ module jd_pc_fft_stage #(
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
+    input  logic                       en_i,
     input  logic                       first_i,
     input  logic signed [ InWidth-1:0] re_i,
     input  logic signed [ InWidth-1:0] im_i,
@@ -91,7 +92,7 @@ module jd_pc_fft_stage #(
       mark_q   <= 1'b0;
       primed_q <= 1'b0;
       first_q  <= 1'b0;
-    end else begin
+    end else if (en_i) begin
       next_q <= count + 1'b1;
       if (first_i) begin
         mark_q <= 1'b1;
@@ -149,21 +150,25 @@ module jd_pc_fft_stage #(
     add_carry[3] = diff_im.invert;
   end
 
-  // Each add takes its carry in beside a low bit of 1, so it stays one adder
+  // Each add takes its carry in beside a low bit of 1, so it stays one adder. The adds sit in the
+  // enabled branch, so that a held stage also costs no simulation time.
   if (AddLatency == 1) begin : g_add
-    logic [OutWidth:0] sum[4];
-
-    always_comb begin
-      for (int k = 0; k < 4; k++) begin
-        sum[k] = {add_a[k], 1'b1} + {add_b[k], add_carry[k]};
-      end
-    end
+    function automatic word_t add(input word_t a, input word_t b, input logic carry);
+      // The low bit only takes the carry in
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [OutWidth:0] sum;
+      /* verilator lint_on UNUSEDSIGNAL */
+      sum = {a, 1'b1} + {b, carry};
+      return sum[OutWidth:1];
+    endfunction
 
     always_ff @(posedge clk_i) begin
-      out_re_q <= sum[0][OutWidth:1];
-      out_im_q <= sum[1][OutWidth:1];
-      fb_re_q  <= sum[2][OutWidth:1];
-      fb_im_q  <= sum[3][OutWidth:1];
+      if (en_i) begin
+        out_re_q <= add(add_a[0], add_b[0], add_carry[0]);
+        out_im_q <= add(add_a[1], add_b[1], add_carry[1]);
+        fb_re_q  <= add(add_a[2], add_b[2], add_carry[2]);
+        fb_im_q  <= add(add_a[3], add_b[3], add_carry[3]);
+      end
     end
 
   end else begin : g_split_add
@@ -184,19 +189,23 @@ module jd_pc_fft_stage #(
     end
 
     always_ff @(posedge clk_i) begin
-      for (int k = 0; k < 4; k++) begin
-        low_q[k] <= low[k][LowWidth:1];
-        low_carry_q[k] <= low[k][LowWidth+1];
-        high_a_q[k] <= add_a[k][OutWidth-1:LowWidth];
-        high_b_q[k] <= add_b[k][OutWidth-1:LowWidth];
+      if (en_i) begin
+        for (int k = 0; k < 4; k++) begin
+          low_q[k] <= low[k][LowWidth:1];
+          low_carry_q[k] <= low[k][LowWidth+1];
+          high_a_q[k] <= add_a[k][OutWidth-1:LowWidth];
+          high_b_q[k] <= add_b[k][OutWidth-1:LowWidth];
+        end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      out_re_q <= {high[0][HighWidth:1], low_q[0]};
-      out_im_q <= {high[1][HighWidth:1], low_q[1]};
-      fb_re_q  <= {high[2][HighWidth:1], low_q[2]};
-      fb_im_q  <= {high[3][HighWidth:1], low_q[3]};
+      if (en_i) begin
+        out_re_q <= {high[0][HighWidth:1], low_q[0]};
+        out_im_q <= {high[1][HighWidth:1], low_q[1]};
+        fb_re_q  <= {high[2][HighWidth:1], low_q[2]};
+        fb_im_q  <= {high[3][HighWidth:1], low_q[3]};
+      end
     end
   end
 
@@ -211,6 +220,7 @@ module jd_pc_fft_stage #(
     ) u_line (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
+        .en_i  (en_i),
         .data_i({fb_re_q, fb_im_q}),
         .data_o({line_re, line_im})
     );
@@ -225,7 +235,7 @@ module jd_pc_fft_stage #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         first_late_q <= 1'b0;
-      end else begin
+      end else if (en_i) begin
         first_late_q <= first_q;
       end
     end
@@ -244,6 +254,29 @@ module jd_pc_fft_stage #(
   `JD_PC_FFT_STAGE_ASSERT(line_in_range_a, primed_q && butterfly |-> line_re == word_t'($signed
                                            (line_re[InWidth-1:0])) && line_im == word_t'($signed
                                            (line_im[InWidth-1:0])))
+
+  // Check that a disabled stage holds still
+  `JD_PC_FFT_STAGE_ASSERT(held_a, !en_i |=> $stable({next_q, mark_q, primed_q, first_q, first_o,
+                                                     out_re_q, out_im_q, fb_re_q, fb_im_q}))
+
+`ifndef SYNTHESIS
+  // Count the cycles since the engine last started. A block's outputs use only words that entered
+  // the line after its own first sample, so none may be due before the line has filled once.
+  int unsigned since_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_start <= 0;
+    end else if (!en_i) begin
+      since_start <= 0;
+    end else if (since_start < Delay) begin
+      since_start <= since_start + 1;
+    end
+  end
+
+  `JD_PC_FFT_STAGE_ASSERT(
+      line_filled_a, en_i && mark_q && !first_i && count == MarkCount |-> since_start >= Delay)
+`endif
 
 endmodule
 // verilator lint_on SYNCASYNCNET
