@@ -133,7 +133,9 @@ module jd_pc_blocks
       write_word_q <= '0;
     end else begin
       write_q <= in_valid && (in_lane == LaneBits'(InLanes - 1) || hdr_i.eop);
-      write_word_q <= in_addr[InAddrWidth-1:LaneBits];
+      if (in_valid) begin
+        write_word_q <= in_addr[InAddrWidth-1:LaneBits];
+      end
     end
   end
 
@@ -250,8 +252,10 @@ module jd_pc_blocks
     end else begin
       feed_valid_q <= meta2_q.valid;
       feed_first_q <= meta2_q.first;
-      feed_x_q <= meta2_q.zero ? '0 : pick.x;
-      feed_y_q <= meta2_q.zero ? '0 : pick.y;
+      if (meta2_q.valid) begin
+        feed_x_q <= meta2_q.zero ? '0 : pick.x;
+        feed_y_q <= meta2_q.zero ? '0 : pick.y;
+      end
     end
   end
 
@@ -272,6 +276,13 @@ module jd_pc_blocks
   `JD_PC_BLOCKS_ASSERT(feed_free_at_start_a,
                        fire |-> !active_q || (block_end && block_q == last_block_q))
   `JD_PC_BLOCKS_ASSERT(no_read_on_write_a, !(write_q && read))
+
+  // Check that the block former holds still outside chirp mode
+  `JD_PC_BLOCKS_ASSERT(held_a, !chirp_i |=> $stable({base_q, write_q, write_word_q, pending_q,
+                                                     pending_count_q, active_q, elem_q, block_q,
+                                                     meta1_q, meta2_q, feed_valid_q, feed_x_q,
+                                                     feed_y_q}))
+  `JD_PC_BLOCKS_ASSERT(no_access_held_a, !chirp_i |-> !(write_q || read))
 
 endmodule
 

@@ -169,6 +169,11 @@ module jd_pc_events
   `JD_PC_EVENTS_ASSERT(pulses_no_underflow_a, out_eop_i |-> in_sop || pulses_q != '0)
   `JD_PC_EVENTS_ASSERT(pulses_no_overflow_a, in_sop |-> out_eop_i || pulses_q != '1)
 
+  // Check that the event queue holds still outside chirp mode
+  `JD_PC_EVENTS_ASSERT(held_a, !chirp_i |=> $stable({active_q, issue_q, bin_q, last_bin_q,
+                                                     ring_idx_q, flag_addr_q, pulses_q, idle_q,
+                                                     empty, busy_o}))
+
 endmodule
 
 // verilator lint_on SYNCASYNCNET

@@ -142,6 +142,11 @@ module jd_pc_flags
   // Assertions
   `JD_PC_FLAGS_ASSERT(no_read_on_write_a, !(write_q && read_i))
 
+  // Check that the flags hold still outside chirp mode
+  `JD_PC_FLAGS_ASSERT(held_a, !chirp_i |=> $stable({bins_q, ovr_run_q, unsettled_run_q, stage_q,
+                                                    write_q, read_q, read_pos_q, flags_q}))
+  `JD_PC_FLAGS_ASSERT(no_access_held_a, !chirp_i |-> !(write_q || read_i))
+
 endmodule
 
 // verilator lint_on SYNCASYNCNET

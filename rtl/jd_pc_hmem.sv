@@ -16,6 +16,7 @@ module jd_pc_hmem
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  h_wr_t                    h_wr_i,
+    input  logic                     read_en_i,
     input  logic                     read_i,
     input  logic                     read_set_i,
     input  logic    [HAddrWidth-1:0] read_addr_i,
@@ -46,7 +47,7 @@ module jd_pc_hmem
     logic reading;
     logic writing;
 
-    assign reading = read_i && (read_set_i == 1'(set));
+    assign reading = read_en_i && read_i && (read_set_i == 1'(set));
     assign writing = write_q.valid && (write_q.set == 1'(set)) && !reading;
 
     jd_ram_sp #(
@@ -67,14 +68,14 @@ module jd_pc_hmem
     if (!rst_ni) begin
       read_q <= 1'b0;
       read_set_q <= 1'b0;
-    end else begin
+    end else if (read_en_i) begin
       read_q <= read_i;
       read_set_q <= read_set_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_q) begin
+    if (read_en_i && read_q) begin
       coef_q <= h_coef_t'(rdata[read_set_q][2*HCoefWidth-1:0]);
     end
   end
@@ -84,6 +85,7 @@ module jd_pc_hmem
   // Assertions
   `JD_PC_HMEM_ASSERT(write_meets_no_read_a,
                      write_q.valid |-> !(read_i && read_set_i == write_q.set))
+  `JD_PC_HMEM_ASSERT(read_held_a, !read_en_i |=> $stable({read_q, read_set_q, coef_q}))
 
 endmodule
 

@@ -15,6 +15,7 @@ module jd_pc_outbuf
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic                         en_i,
     input  logic      [  CycleWidth-1:0] cycle_i,
     input  logic                         valid_i,
     input  logic                         first_i,
@@ -50,7 +51,7 @@ module jd_pc_outbuf
   logic [ElemWidth-1:0] elem;
   iq_t rounded[Parts];
   logic sat[Parts];
-  out_meta_t meta_q[MetaStages];
+  out_meta_t [MetaStages-1:0] meta_q;
   comp_bin_t result;
   comp_bin_t kept;
   out_meta_t kept_meta;
@@ -70,17 +71,19 @@ module jd_pc_outbuf
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
       in_first_q <= 1'b0;
-    end else begin
+    end else if (en_i) begin
       in_valid_q <= valid_i;
       in_first_q <= valid_i && first_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    part_q[0] <= x_re_i;
-    part_q[1] <= x_im_i;
-    part_q[2] <= y_re_i;
-    part_q[3] <= y_im_i;
+    if (en_i) begin
+      part_q[0] <= x_re_i;
+      part_q[1] <= x_im_i;
+      part_q[2] <= y_re_i;
+      part_q[3] <= y_im_i;
+    end
   end
 
   assign elem = in_first_q ? '0 : elem_q + 1'b1;
@@ -88,7 +91,7 @@ module jd_pc_outbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       elem_q <= '0;
-    end else if (in_valid_q) begin
+    end else if (en_i && in_valid_q) begin
       elem_q <= elem;
     end
   end
@@ -97,6 +100,7 @@ module jd_pc_outbuf
   for (genvar part = 0; part < Parts; part++) begin : g_part
     jd_pc_round u_round (
         .clk_i  (clk_i),
+        .en_i   (en_i),
         .value_i(part_q[part]),
         .value_o(rounded[part]),
         .sat_o  (sat[part])
@@ -108,7 +112,7 @@ module jd_pc_outbuf
       for (int stage = 0; stage < MetaStages; stage++) begin
         meta_q[stage] <= '0;
       end
-    end else begin
+    end else if (en_i) begin
       meta_q[0] <= '{valid: in_valid_q, elem: elem};
       for (int stage = 1; stage < MetaStages; stage++) begin
         meta_q[stage] <= meta_q[stage-1];
@@ -127,7 +131,9 @@ module jd_pc_outbuf
     comp_bin_t result_q;
 
     always_ff @(posedge clk_i) begin
-      result_q <= result;
+      if (en_i) begin
+        result_q <= result;
+      end
     end
 
     assign kept = result_q;
@@ -139,12 +145,12 @@ module jd_pc_outbuf
 
   // Keep outputs 0 to 511 of each block, two bins to a word
   always_ff @(posedge clk_i) begin
-    if (kept_meta.valid && !kept_meta.elem[0]) begin
+    if (en_i && kept_meta.valid && !kept_meta.elem[0]) begin
       even_q <= kept;
     end
   end
 
-  assign write = kept_meta.valid && kept_meta.elem[0] && !kept_meta.elem[ElemWidth-1];
+  assign write = en_i && kept_meta.valid && kept_meta.elem[0] && !kept_meta.elem[ElemWidth-1];
   assign write_addr = kept_meta.elem[OutAddrWidth:1];
   assign write_word = '{spare: '0, odd: kept, even: even_q};
 
@@ -153,7 +159,7 @@ module jd_pc_outbuf
       .Bits (OutWordBits)
   ) u_ram (
       .clk_i  (clk_i),
-      .ce_i   (write || read_i),
+      .ce_i   (en_i && (write || read_i)),
       .we_i   (write),
       .addr_i (write ? write_addr : read_addr_i),
       .wdata_i(write_word),
@@ -164,13 +170,13 @@ module jd_pc_outbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= 1'b0;
-    end else begin
+    end else if (en_i) begin
       read_q <= read_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_q) begin
+    if (en_i && read_q) begin
       word_q <= read_word;
     end
   end
@@ -180,6 +186,9 @@ module jd_pc_outbuf
 
   // Assertions
   `JD_PC_OUTBUF_ASSERT(no_read_on_write_a, !(write && read_i))
+  `JD_PC_OUTBUF_ASSERT(no_read_held_a, !en_i |-> !read_i)
+  `JD_PC_OUTBUF_ASSERT(held_a, !en_i |=> $stable({in_valid_q, in_first_q, elem_q, meta_q, even_q,
+                                                  read_q, word_q}))
 
 `ifndef SYNTHESIS
   // Check that every pair is read exactly as long after its write as the schedule gives, which

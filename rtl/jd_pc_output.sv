@@ -1,11 +1,21 @@
 // Compressor output stage
 
+`ifndef SYNTHESIS
+`define JD_PC_OUTPUT_ASSERT(label, prop) \
+  label : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`else
+`define JD_PC_OUTPUT_ASSERT(label, prop)
+`endif
+
+// The reset also disables the assertions
+// verilator lint_off SYNCASYNCNET
 module jd_pc_output
   import jd_pkg::*;
   import jd_pc_sched_pkg::*;
 (
     input  logic         clk_i,
     input  logic         rst_ni,
+    input  logic         en_i,
     input  bin_hdr_t     cmd_i,
     input  comp_bin_t    even_i,
     input  comp_bin_t    odd_i,
@@ -15,7 +25,7 @@ module jd_pc_output
     output logic         eop_o
 );
 
-  bin_hdr_t cmd_q[2];
+  bin_hdr_t [1:0] cmd_q;
   bin_hdr_t hdr_q;
   comp_bin_t bin_q;
   bin_flags_t flags_q;
@@ -32,7 +42,7 @@ module jd_pc_output
       cmd_q[1] <= '0;
       hdr_q <= '0;
       flags_q <= '0;
-    end else begin
+    end else if (en_i) begin
       cmd_q[0] <= cmd_i;
       cmd_q[1] <= cmd_q[0];
       hdr_q <= cmd_q[1];
@@ -42,7 +52,9 @@ module jd_pc_output
 
   // Pick the bin out of its pair
   always_ff @(posedge clk_i) begin
-    bin_q <= cmd_q[1].bin[0] ? odd_i : even_i;
+    if (en_i) begin
+      bin_q <= cmd_q[1].bin[0] ? odd_i : even_i;
+    end
   end
 
   // Zero the bins that use an unsettled input, then flag them
@@ -54,7 +66,7 @@ module jd_pc_output
     if (!rst_ni) begin
       pc_q <= '0;
       events_q <= '0;
-    end else begin
+    end else if (en_i) begin
       pc_q.hdr <= hdr_q;
       pc_q.ovr <= hdr_q.valid && ovr;
       pc_q.x <= (zero || !hdr_q.valid) ? '0 : bin_q.x;
@@ -68,4 +80,10 @@ module jd_pc_output
   assign events_o = events_q;
   assign eop_o = pc_q.hdr.valid && pc_q.hdr.eop;
 
+  // Check that a disabled output stage holds still
+  `JD_PC_OUTPUT_ASSERT(held_a, !en_i |=> $stable({cmd_q, hdr_q, bin_q, flags_q, pc_q, events_q}))
+
 endmodule
+// verilator lint_on SYNCASYNCNET
+
+`undef JD_PC_OUTPUT_ASSERT

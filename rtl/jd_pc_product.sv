@@ -15,6 +15,7 @@ module jd_pc_product
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    input  logic                           en_i,
     input  logic                           valid_i,
     input  fwd_word_t                      re_i,
     input  fwd_word_t                      im_i,
@@ -64,94 +65,60 @@ module jd_pc_product
   assign im_high = OperandWidth'(signed'(im_i[jd_pc_pkg::FwdOutWidth-1:HalfWidth]));
   assign im_low  = {1'b0, im_i[HalfWidth-1:0]};
 
-  jd_dc_mul #(
-      .AWidth(OperandWidth),
-      .BWidth(HCoefWidth)
-  ) u_rr_high (
-      .clk_i(clk_i),
-      .a_i  (re_high),
-      .b_i  (coef_i.i),
-      .p_o  (rr_high)
-  );
+  // Multiply in carry-save form, then resolve each pair a stage later
+  localparam int unsigned Products = 8;
 
-  jd_dc_mul #(
-      .AWidth(OperandWidth),
-      .BWidth(HCoefWidth)
-  ) u_rr_low (
-      .clk_i(clk_i),
-      .a_i  (re_low),
-      .b_i  (coef_i.i),
-      .p_o  (rr_low)
-  );
+  operand_t operand[Products];
+  h_part_t coef[Products];
+  product_t product_q[Products];
 
-  jd_dc_mul #(
-      .AWidth(OperandWidth),
-      .BWidth(HCoefWidth)
-  ) u_ii_high (
-      .clk_i(clk_i),
-      .a_i  (im_high),
-      .b_i  (coef_i.q),
-      .p_o  (ii_high)
-  );
+  always_comb begin
+    operand = '{re_high, re_low, im_high, im_low, re_high, re_low, im_high, im_low};
+    coef = '{coef_i.i, coef_i.i, coef_i.q, coef_i.q, coef_i.q, coef_i.q, coef_i.i, coef_i.i};
+  end
 
-  jd_dc_mul #(
-      .AWidth(OperandWidth),
-      .BWidth(HCoefWidth)
-  ) u_ii_low (
-      .clk_i(clk_i),
-      .a_i  (im_low),
-      .b_i  (coef_i.q),
-      .p_o  (ii_low)
-  );
+  for (genvar p = 0; p < Products; p++) begin : g_product
+    logic [ProductWidth-1:0] sum;
+    logic [ProductWidth-1:0] carry;
 
-  jd_dc_mul #(
-      .AWidth(OperandWidth),
-      .BWidth(HCoefWidth)
-  ) u_ri_high (
-      .clk_i(clk_i),
-      .a_i  (re_high),
-      .b_i  (coef_i.q),
-      .p_o  (ri_high)
-  );
+    jd_csa_mul #(
+        .AWidth(OperandWidth),
+        .BWidth(HCoefWidth)
+    ) u_csa (
+        .clk_i  (clk_i),
+        .en_i   (en_i),
+        .a_i    (operand[p]),
+        .b_i    (coef[p]),
+        .sum_o  (sum),
+        .carry_o(carry)
+    );
 
-  jd_dc_mul #(
-      .AWidth(OperandWidth),
-      .BWidth(HCoefWidth)
-  ) u_ri_low (
-      .clk_i(clk_i),
-      .a_i  (re_low),
-      .b_i  (coef_i.q),
-      .p_o  (ri_low)
-  );
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        product_q[p] <= sum + carry;
+      end
+    end
+  end
 
-  jd_dc_mul #(
-      .AWidth(OperandWidth),
-      .BWidth(HCoefWidth)
-  ) u_ir_high (
-      .clk_i(clk_i),
-      .a_i  (im_high),
-      .b_i  (coef_i.i),
-      .p_o  (ir_high)
-  );
-
-  jd_dc_mul #(
-      .AWidth(OperandWidth),
-      .BWidth(HCoefWidth)
-  ) u_ir_low (
-      .clk_i(clk_i),
-      .a_i  (im_low),
-      .b_i  (coef_i.i),
-      .p_o  (ir_low)
-  );
+  assign rr_high = product_q[0];
+  assign rr_low  = product_q[1];
+  assign ii_high = product_q[2];
+  assign ii_low  = product_q[3];
+  assign ri_high = product_q[4];
+  assign ri_low  = product_q[5];
+  assign ir_high = product_q[6];
+  assign ir_low  = product_q[7];
 
   // Carry the shift and valid alongside the multipliers
   logic [CompShiftWidth-1:0] shift_q[ShiftStages];
   logic valid_q[ShiftStages+1];
 
   always_ff @(posedge clk_i) begin
-    shift_q[0] <= shift_i;
-    for (int stage = 1; stage < ShiftStages; stage++) begin
-      shift_q[stage] <= shift_q[stage-1];
+    if (en_i) begin
+      shift_q[0] <= shift_i;
+      for (int stage = 1; stage < ShiftStages; stage++) begin
+        shift_q[stage] <= shift_q[stage-1];
+      end
     end
   end
 
@@ -160,7 +127,7 @@ module jd_pc_product
       for (int stage = 0; stage <= ShiftStages; stage++) begin
         valid_q[stage] <= 1'b0;
       end
-    end else begin
+    end else if (en_i) begin
       valid_q[0] <= valid_i;
       for (int stage = 1; stage <= ShiftStages; stage++) begin
         valid_q[stage] <= valid_q[stage-1];
@@ -175,10 +142,12 @@ module jd_pc_product
   sum_t im_low_q;
 
   always_ff @(posedge clk_i) begin
-    re_high_q <= SumWidth'(rr_high) - SumWidth'(ii_high);
-    re_low_q  <= SumWidth'(rr_low) - SumWidth'(ii_low);
-    im_high_q <= SumWidth'(ri_high) + SumWidth'(ir_high);
-    im_low_q  <= SumWidth'(ri_low) + SumWidth'(ir_low);
+    if (en_i) begin
+      re_high_q <= SumWidth'(rr_high) - SumWidth'(ii_high);
+      re_low_q  <= SumWidth'(rr_low) - SumWidth'(ii_low);
+      im_high_q <= SumWidth'(ri_high) + SumWidth'(ir_high);
+      im_low_q  <= SumWidth'(ri_low) + SumWidth'(ir_low);
+    end
   end
 
   // Join the halves, the lower 16 bits pass through
@@ -186,8 +155,10 @@ module jd_pc_product
   full_t im_full_q;
 
   always_ff @(posedge clk_i) begin
-    re_full_q <= {re_high_q + SumWidth'(re_low_q >>> HalfWidth), re_low_q[HalfWidth-1:0]};
-    im_full_q <= {im_high_q + SumWidth'(im_low_q >>> HalfWidth), im_low_q[HalfWidth-1:0]};
+    if (en_i) begin
+      re_full_q <= {re_high_q + SumWidth'(re_low_q >>> HalfWidth), re_low_q[HalfWidth-1:0]};
+      im_full_q <= {im_high_q + SumWidth'(im_low_q >>> HalfWidth), im_low_q[HalfWidth-1:0]};
+    end
   end
 
   // Z has 12 fraction bits where the product has 6, so the scale of 2^-(S + 10) is a shift by
@@ -207,16 +178,20 @@ module jd_pc_product
   assign im_shifted = im_full_q >>> amount;
 
   always_ff @(posedge clk_i) begin
-    re_scaled_q <= re_shifted[ScaledWidth-1:0];
-    im_scaled_q <= im_shifted[ScaledWidth-1:0];
+    if (en_i) begin
+      re_scaled_q <= re_shifted[ScaledWidth-1:0];
+      im_scaled_q <= im_shifted[ScaledWidth-1:0];
+    end
   end
 
   assign re_round = {re_scaled_q[ScaledWidth-1], re_scaled_q} + 1'b1;
   assign im_round = {im_scaled_q[ScaledWidth-1], im_scaled_q} + 1'b1;
 
   always_ff @(posedge clk_i) begin
-    re_q <= re_round[ScaledWidth-1:1];
-    im_q <= im_round[ScaledWidth-1:1];
+    if (en_i) begin
+      re_q <= re_round[ScaledWidth-1:1];
+      im_q <= im_round[ScaledWidth-1:1];
+    end
   end
 
   assign re_o = re_q;
@@ -236,6 +211,9 @@ module jd_pc_product
                         valid_q[ShiftStages] |-> re_round[ScaledWidth] == re_round[ScaledWidth-1])
   `JD_PC_PRODUCT_ASSERT(im_z_fits_a,
                         valid_q[ShiftStages] |-> im_round[ScaledWidth] == im_round[ScaledWidth-1])
+
+  `JD_PC_PRODUCT_ASSERT(held_a, !en_i |=> $stable({re_high_q, im_high_q, re_full_q, im_full_q,
+                                                   re_scaled_q, im_scaled_q, re_q, im_q}))
 
 endmodule
 

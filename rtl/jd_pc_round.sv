@@ -5,6 +5,7 @@ module jd_pc_round
   import jd_pc_sched_pkg::*;
 (
     input  logic     clk_i,
+    input  logic     en_i,
     input  inv_out_t value_i,
     output iq_t      value_o,
     output logic     sat_o
@@ -29,20 +30,24 @@ module jd_pc_round
   assign sticky = |value_i[Frac-2:0];
 
   always_ff @(posedge clk_i) begin
-    rounded_q <= RoundWidth'(whole) + RoundWidth'(guard && (sticky || whole[0]));
+    if (en_i) begin
+      rounded_q <= RoundWidth'(whole) + RoundWidth'(guard && (sticky || whole[0]));
+    end
   end
 
   // Clamp symmetrically
   always_ff @(posedge clk_i) begin
-    if (rounded_q > RoundWidth'(OutMax)) begin
-      value_q <= OutMax;
-      sat_q   <= 1'b1;
-    end else if (rounded_q < RoundWidth'(OutMin)) begin
-      value_q <= OutMin;
-      sat_q   <= 1'b1;
-    end else begin
-      value_q <= IqWidth'(rounded_q);
-      sat_q   <= 1'b0;
+    if (en_i) begin
+      if (rounded_q > RoundWidth'(OutMax)) begin
+        value_q <= OutMax;
+        sat_q   <= 1'b1;
+      end else if (rounded_q < RoundWidth'(OutMin)) begin
+        value_q <= OutMin;
+        sat_q   <= 1'b1;
+      end else begin
+        value_q <= IqWidth'(rounded_q);
+        sat_q   <= 1'b0;
+      end
     end
   end
 

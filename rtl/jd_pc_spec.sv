@@ -15,6 +15,7 @@ module jd_pc_spec
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic                         en_i,
     input  logic                         valid_i,
     input  logic                         first_i,
     input  fwd_word_t                    x_re_i,
@@ -58,8 +59,8 @@ module jd_pc_spec
   logic [ElemWidth-1:0] elem_q;
   logic [ElemWidth-1:0] elem;
 
-  spec_meta_t meta_q[HReadLatency];
-  spectrum_t spectrum_q[HReadLatency];
+  spec_meta_t [HReadLatency-1:0] meta_q;
+  spectrum_t [HReadLatency-1:0] spectrum_q;
   logic valid_q[ProductLatency];
   logic first_q[ProductLatency];
 
@@ -72,18 +73,18 @@ module jd_pc_spec
     if (!rst_ni) begin
       block_q <= '0;
       elem_q  <= LastElem;
-    end else if (valid_i) begin
+    end else if (en_i && valid_i) begin
       block_q <= block;
       elem_q  <= elem;
     end
   end
 
   // Read H at the element's own address, which holds H(rev(a)) as the engine's order needs
-  assign h_read_o = valid_i;
+  assign h_read_o = en_i && valid_i;
   assign h_set_o = block.set;
   assign h_addr_o = elem;
 
-  assign last_read_o = valid_i && (elem == LastElem) && block.last;
+  assign last_read_o = en_i && valid_i && (elem == LastElem) && block.last;
   assign last_set_o = block.set;
 
   // Delay X to meet the registered coefficient
@@ -92,7 +93,7 @@ module jd_pc_spec
       for (int stage = 0; stage < HReadLatency; stage++) begin
         meta_q[stage] <= '0;
       end
-    end else begin
+    end else if (en_i) begin
       meta_q[0] <= '{valid: valid_i, first: valid_i && first_i, shift: block.shift};
       for (int stage = 1; stage < HReadLatency; stage++) begin
         meta_q[stage] <= meta_q[stage-1];
@@ -101,9 +102,11 @@ module jd_pc_spec
   end
 
   always_ff @(posedge clk_i) begin
-    spectrum_q[0] <= '{x_re: x_re_i, x_im: x_im_i, y_re: y_re_i, y_im: y_im_i};
-    for (int stage = 1; stage < HReadLatency; stage++) begin
-      spectrum_q[stage] <= spectrum_q[stage-1];
+    if (en_i) begin
+      spectrum_q[0] <= '{x_re: x_re_i, x_im: x_im_i, y_re: y_re_i, y_im: y_im_i};
+      for (int stage = 1; stage < HReadLatency; stage++) begin
+        spectrum_q[stage] <= spectrum_q[stage-1];
+      end
     end
   end
 
@@ -111,6 +114,7 @@ module jd_pc_spec
   jd_pc_product u_product_x (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .en_i   (en_i),
       .valid_i(meta_q[HReadLatency-1].valid),
       .re_i   (spectrum_q[HReadLatency-1].x_re),
       .im_i   (spectrum_q[HReadLatency-1].x_im),
@@ -123,6 +127,7 @@ module jd_pc_spec
   jd_pc_product u_product_y (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .en_i   (en_i),
       .valid_i(meta_q[HReadLatency-1].valid),
       .re_i   (spectrum_q[HReadLatency-1].y_re),
       .im_i   (spectrum_q[HReadLatency-1].y_im),
@@ -139,7 +144,7 @@ module jd_pc_spec
         valid_q[stage] <= 1'b0;
         first_q[stage] <= 1'b0;
       end
-    end else begin
+    end else if (en_i) begin
       valid_q[0] <= meta_q[HReadLatency-1].valid;
       first_q[0] <= meta_q[HReadLatency-1].first;
       for (int stage = 1; stage < ProductLatency; stage++) begin
@@ -156,6 +161,8 @@ module jd_pc_spec
   `JD_PC_SPEC_ASSERT(settings_ready_a, (valid_i && first_i) |-> !block_empty_i)
   `JD_PC_SPEC_ASSERT(first_starts_block_a, (valid_i && first_i) |-> (elem_q == LastElem))
   `JD_PC_SPEC_ASSERT(block_is_contiguous_a, (valid_i && elem != LastElem) |=> valid_i)
+  `JD_PC_SPEC_ASSERT(no_input_held_a, !en_i |-> !valid_i)
+  `JD_PC_SPEC_ASSERT(held_a, !en_i |=> $stable({block_q, elem_q, meta_q, spectrum_q}))
 
 endmodule
 

@@ -52,6 +52,8 @@ module jd_pulse_compress (
   end
 
   logic chirp;
+  logic phase_q;
+  logic en_q;
   logic [CycleWidth-1:0] cycle_q;
 
   logic feed_valid;
@@ -112,11 +114,26 @@ module jd_pulse_compress (
 
   assign chirp = (launch_regs_i.launch_mode == LAUNCH_CHIRP);
 
+  // Follow the launch mode at the end of even cycles only, so that the unit always stops for an
+  // even number of cycles and the cycle count keeps the parity of the sample path. The enable is
+  // set in reset, so that a bin in the first cycle after reset is taken in chirp mode.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+      en_q    <= 1'b1;
+    end else begin
+      phase_q <= !phase_q;
+      if (!phase_q) begin
+        en_q <= chirp;
+      end
+    end
+  end
+
   // Count cycles to time-stamp the pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q <= '0;
-    end else begin
+    end else if (en_q) begin
       cycle_q <= cycle_q + 1'b1;
     end
   end
@@ -196,6 +213,7 @@ module jd_pulse_compress (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .h_wr_i     (h_wr_i),
+      .read_en_i  (en_q),
       .read_i     (h_read),
       .read_set_i (h_set),
       .read_addr_i(h_addr),
@@ -205,6 +223,7 @@ module jd_pulse_compress (
   jd_pc_spec u_spec (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .en_i         (en_q),
       .valid_i      (fwd_valid),
       .first_i      (fwd_first),
       .x_re_i       (fwd_x_re),
@@ -271,6 +290,7 @@ module jd_pulse_compress (
   jd_pc_outbuf u_outbuf (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .en_i       (en_q),
       .cycle_i    (cycle_q),
       .valid_i    (inv_valid),
       .first_i    (inv_first),
@@ -326,6 +346,7 @@ module jd_pulse_compress (
   jd_pc_output u_output (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .en_i    (en_q),
       .cmd_i   (cmd),
       .even_i  (pair_even),
       .odd_i   (pair_odd),
@@ -347,6 +368,14 @@ module jd_pulse_compress (
   `JD_PC_ASSERT(
       engines_in_lockstep_a,
       fwd_y_valid == fwd_valid && fwd_y_first == fwd_first && inv_y_valid == inv_valid && inv_y_first == inv_first)
+
+  // Check that the unit stops and starts only while empty, that it takes no bin while stopped, and
+  // that the cycle count keeps the parity of the cycle
+  `JD_PC_ASSERT(stop_when_idle_a, $fell(en_q) |-> $past(idle))
+  `JD_PC_ASSERT(no_bin_held_a, chirp && dc_i.hdr.valid |-> en_q)
+  `JD_PC_ASSERT(parity_kept_a, en_q |-> cycle_q[0] == phase_q)
+  `JD_PC_ASSERT(held_a, !en_q |=> $stable({cycle_q, pc, events, busy, idle}))
+  `JD_PC_ASSERT(engines_held_a, !en_q |-> !feed_valid && !fwd_valid && !spec_valid && !inv_valid)
 
 `ifndef SYNTHESIS
   // Check every bin's latency against the cycle of its own pulse's bin 0. The look-ahead bins
