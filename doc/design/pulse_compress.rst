@@ -9,7 +9,7 @@ Structure
 ====================  ===================================================================================
 Module                Contents
 ====================  ===================================================================================
-jd_pulse_compress     Cycle counter, the four FFT engines, the block queue, gate-mode bypass, assertions
+jd_pulse_compress     Enable, cycle counter, the four FFT engines, the block queue, gate-mode bypass, assertions
 jd_pc_blocks          Input staging, input block memory, feed sequencer of the forward engines
 jd_pc_queue           Small flop queue, used for the block settings and for the pulse events
 jd_pc_hmem            The two H sets, one macro each, write port and registered read
@@ -52,7 +52,7 @@ Bin 512k + m on ``pc_o``                        3,328 + 2m
 
 The forward latency of 1,054 cycles and the inverse latency of 1,063 come from ``jd_pc_pkg``, and every other figure follows from them and from the stage counts in ``jd_pc_sched_pkg``. The two latencies add up to an odd number, so one register is placed after the rounding to keep the output buffer's writes off its read parity. For bin b = 0 the budget is 1,031 cycles to the engine input, 1,054 in the forward engine, 8 in the H read and the spectral product, 1,063 in the inverse engine, 3 in the rounding, 1 in the parity register, 164 in the output buffer and 4 in the read and output registers, which add up to D. Bin 512k + m waits 164 + m cycles in the output buffer, because the inverse engine gives a block's outputs at one per cycle and the output takes one per slot. If the engine latencies change, the parity register is kept or dropped as the sum needs, and elaboration fails if the output buffer can no longer hold a hop.
 
-All time stamps use a 12-bit free-running cycle counter, because no wait in the unit exceeds D.
+All time stamps use a 12-bit cycle counter, because no wait in the unit exceeds D. The counter runs whenever the unit is enabled (see Enable).
 
 Memories
 --------
@@ -77,7 +77,7 @@ The H sets hold 36 of the 39 bits in the lower 1,024 words of their macros, whic
 Spectral product
 ----------------
 
-Each part of X is split into a signed upper half and an unsigned lower half of 16 bits, so each channel uses eight 17 by 18-bit multipliers (``jd_dc_mul``, two stages each) instead of four of 32 by 18 bits. The halves are summed with their signs in one stage and joined in the next, with one add of 36 bits per stage. The exact product of 50 bits is then shifted right by S + 3, keeping the floor, and the last stage adds one and drops the lowest bit, which rounds half up to the 12 fraction bits of Z. X carries 6 fraction bits and Z 12, so the scale of 2^-(S + 10) is a shift by S + 4. The rounding stage increments a 37-bit word, which is a shorter carry path than an add of two 37-bit words. Assertions check that the shifted product fits 37 bits and that Z fits 36.
+Each part of X is split into a signed upper half and an unsigned lower half of 16 bits, so each channel uses eight 17 by 18-bit multipliers (the carry-save stage ``jd_csa_mul`` that ``jd_dc_mul`` also uses, and a final add, two stages each) instead of four of 32 by 18 bits. The halves are summed with their signs in one stage and joined in the next, with one add of 36 bits per stage. The exact product of 50 bits is then shifted right by S + 3, keeping the floor, and the last stage adds one and drops the lowest bit, which rounds half up to the 12 fraction bits of Z. X carries 6 fraction bits and Z 12, so the scale of 2^-(S + 10) is a shift by S + 4. The rounding stage increments a 37-bit word, which is a shorter carry path than an add of two 37-bit words. Assertions check that the shifted product fits 37 bits and that Z fits 36.
 
 The settings of a block (set, shift and whether it is the pulse's last block) are pushed into a four-entry queue when its feed starts and taken when its first element leaves the forward engine. At most two blocks are in the forward engine at once.
 
@@ -103,7 +103,27 @@ Sets, busy and idle
 Gate mode
 ---------
 
-In gate mode ``pc_o`` is ``dc_i`` through a multiplexer, ``comp_busy_o`` and ``comp_events_o`` are 0 and ``idle_o`` is 1. The input stages ignore ``dc_i``, so no pulse enters the unit and the engines, memories and queues stay still. In chirp mode every output comes from a register except the bin-0 term of ``comp_busy_o``.
+In gate mode ``pc_o`` is ``dc_i`` through a multiplexer, ``comp_busy_o`` and ``comp_events_o`` are 0 and ``idle_o`` is 1. The input stages ignore ``dc_i``, so no pulse enters the unit. In chirp mode every output comes from a register except the bin-0 term of ``comp_busy_o``.
+
+Enable
+------
+
+The unit holds still outside chirp mode through a synchronous clock enable, not a clock gate. A clock enable keeps the block on one clock, so clock tree synthesis, the Yosys elaboration check and the gate-level simulations, which take their cell functions from the liberty files, need no clock-gate cell or model. It removes the data toggling of the unit's registers and macros but not the clock power of its flops. A clock gate behind a project wrapper can add that later without changing the schedule.
+
+The enable ``en_q`` takes the launch mode at the end of every even cycle of a free-running phase bit, and it is set in reset. The unit therefore stops only for an even number of cycles, and the low bit of the cycle counter always equals the phase bit. The phase bit and ``en_q`` are the only registers that change in gate mode. The table gives what holds each part of the unit.
+
+====================================  ==============================================================================
+Part                                  Held by
+====================================  ==============================================================================
+Cycle counter                         ``en_q``
+Spectral product, H read side         ``en_q`` on every register, and on the chip enables of the H macros' reads
+Output buffer, rounding, output       ``en_q`` on every register and on the output buffer's chip enable
+Block former, flags, event queue      Nothing of their own. They change state only on a chirp-mode input bin or for a pulse in flight, and their memories are accessed only then.
+FFT engines                           Their own run signal, high from a block's first sample until its last output has left (the engine's latency after its last sample)
+H writes                              Never held, so that software can load H in gate mode
+====================================  ==============================================================================
+
+The engines also hold between pulses in chirp mode. Every output of a block depends only on the block's own samples (see Block framing on the FFT engines' page), so holding an empty engine changes no output, and the delay lines' contents at a restart are don't-care. In simulation the multipliers' partial-product reduction, the butterfly adds and the merges are computed in the enabled branch of the registers that take them, so a held unit costs Verilator almost nothing.
 
 Reset
 -----
@@ -123,4 +143,6 @@ The unit checks these properties in every simulation that contains it, the compr
 * the block and event queues never overflow or underflow, and the busy and pulse counts never wrap,
 * the shift stays in range and no scaled product or Z word leaves its width,
 * both channels' engines stay in lockstep,
-* in gate mode the outputs are the bypass values.
+* in gate mode the outputs are the bypass values,
+* no register of a held unit, engine, stage, rotation or multiplier changes, no memory is accessed while its part is held, and the unit stops only while idle, takes no bin while stopped and keeps the cycle parity,
+* no engine stage starts a block's outputs before its delay line has filled once since the engine started.

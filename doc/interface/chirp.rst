@@ -10,6 +10,8 @@ Launch mode
 
 LAUNCH_MODE selects the mode for every pulse. It is static: a write is refused with PSLVERR unless CTRL.ENABLE is 0 and STATUS.IDLE is 1, because the two modes have different sample-path latencies. In gate mode the compressor is bypassed with no added latency and every rule of release 1.0 holds unchanged, including every cycle at the ports, every trace and every register, apart from the VERSION register and the new registers. The only addition in gate mode is the carrier on ``aom_dac_o``.
 
+Outside chirp mode the compressor holds still: none of its registers, counters or memory ports changes. H writes are the exception, because you load H before you select chirp mode, so a write is taken in either mode.
+
 Transmitted waveform
 --------------------
 
@@ -142,6 +144,13 @@ The two sets of H are written through the control, one complex coefficient at a 
 ``idle_o`` is 1 when the unit holds no bin of any pulse in its input blocks, engines, output buffer or event queue. After the last input bin of a pulse it falls back to 1 at the latest in the cycle after the pulse's last output bin.
 
 A reset clears everything in the unit except the H memory, and no bin of a pulse that was in flight leaves after it.
+
+Mode changes
+~~~~~~~~~~~~
+
+The compressor starts or stops one or two cycles after ``launch_regs_i.launch_mode`` changes, always at the end of an even cycle counted from reset, so every stop lasts an even number of cycles and the unit's bin slots keep the parity of the sample path. It takes no bin in those one or two cycles. Because LAUNCH_MODE changes only while CTRL.ENABLE is 0 and STATUS.IDLE is 1, the unit is empty whenever it stops or starts, and D, the busy rule, ``idle_o`` and the events hold exactly after any number of mode changes. After a reset the unit runs in the first cycle, so a chirp-mode bin in the first cycle after reset is taken.
+
+A mode change leaves the delay lines of the FFT engines as they are. Their contents are don't-care, because no output of an engine is taken from a delay line before a whole block has passed through it after the engine started. The pass-through outputs of gate mode follow ``launch_mode`` in the same cycle.
 
 Rules
 -----
