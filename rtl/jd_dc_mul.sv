@@ -16,7 +16,7 @@ module jd_dc_mul #(
   logic [PWidth-1:0] product_q;
 
   // Keep the product in carry-save form for one stage
-  jd_csa_mul #(
+  jd_dc_mul_csa #(
       .AWidth(AWidth),
       .BWidth(BWidth)
   ) u_csa (

@@ -58,7 +58,7 @@ module jd_pc_cmul #(
 
   // Carry-save pair of one product, and of one part after the merge
   typedef struct packed {
-    word_t sum;
+    word_t partial;
     word_t carry;
   } pair_t;
 
@@ -76,7 +76,7 @@ module jd_pc_cmul #(
     localparam bit TakesSin = (p % 2) == 1;
     localparam word_t Extra = (p == 0) ? ExtraRe : ((p == 2) ? ExtraIm : '0);
 
-    jd_csa_mul #(
+    jd_dc_mul_csa #(
         .AWidth(InWidth),
         .BWidth(TwWidth),
         .Addend(Extra)
@@ -85,7 +85,7 @@ module jd_pc_cmul #(
         .en_i   (en_i),
         .a_i    (TakesIm ? im_i : re_i),
         .b_i    (TakesSin ? sin_i : cos_i),
-        .sum_o  (product[p].sum),
+        .sum_o  (product[p].partial),
         .carry_o(product[p].carry)
     );
   end
@@ -96,28 +96,30 @@ module jd_pc_cmul #(
     word_t fourth;
     word_t first_sum;
     word_t first_carry;
-    third = negate ? ~other.sum : other.sum;
+    third = negate ? ~other.partial : other.partial;
     fourth = negate ? ~other.carry : other.carry;
-    first_sum = kept.sum ^ kept.carry ^ third;
-    first_carry = ((kept.sum & kept.carry) | (kept.sum & third) | (kept.carry & third)) << 1;
-    return '{
-        sum: first_sum ^ first_carry ^ fourth,
+    first_sum = kept.partial ^ kept.carry ^ third;
+    first_carry = ((kept.partial & kept.carry) | (kept.partial & third) | (kept.carry & third)) << 1;
+    return
+    '{
+        partial: first_sum ^ first_carry ^ fourth,
         carry: ((first_sum & first_carry) | (first_sum & fourth) | (first_carry & fourth)) << 1
-    };
+    }
+    ;
   endfunction
 
   // Add the low bits and carry into the high bits a cycle later
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      for (int part = 0; part < 2; part++) begin
+      for (int part = 0; part < 2; part++) begin : merge_part
         pair_t pair;
         logic [LowBits:0] low;
-        pair = (part == 0) ? merge(product[0], product[1], NegateRe)
-            : merge(product[2], product[3], NegateIm);
-        low = {1'b0, pair.sum[LowBits-1:0]} + {1'b0, pair.carry[LowBits-1:0]};
+        pair = (part == 0) ? merge(product[0], product[1], NegateRe) :
+            merge(product[2], product[3], NegateIm);
+        low = {1'b0, pair.partial[LowBits-1:0]} + {1'b0, pair.carry[LowBits-1:0]};
         low_q[part] <= low[LowBits-1:Shift];
         carry_low_q[part] <= low[LowBits];
-        high_sum_q[part] <= pair.sum[PWidth-1:LowBits];
+        high_sum_q[part] <= pair.partial[PWidth-1:LowBits];
         high_carry_q[part] <= pair.carry[PWidth-1:LowBits];
       end
     end

@@ -81,7 +81,7 @@ module jd_pc_product
     logic [ProductWidth-1:0] sum;
     logic [ProductWidth-1:0] carry;
 
-    jd_csa_mul #(
+    jd_dc_mul_csa #(
         .AWidth(OperandWidth),
         .BWidth(HCoefWidth)
     ) u_csa (

@@ -6,7 +6,7 @@ rtl/jd_cap_tp_check.sv
 rtl/jd_adc_capture.sv
 rtl/jd_dc_pkg.sv
 rtl/jd_dc_sine_table.sv
-rtl/jd_csa_mul.sv
+rtl/jd_dc_mul_csa.sv
 rtl/jd_dc_mul.sv
 rtl/jd_dc_csd.sv
 rtl/jd_dc_tree.sv

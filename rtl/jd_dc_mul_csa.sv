@@ -1,6 +1,6 @@
 // Carry-save multiplier stage
 
-module jd_csa_mul #(
+module jd_dc_mul_csa #(
     parameter  int unsigned              AWidth = 18,
     parameter  int unsigned              BWidth = 16,
     localparam int unsigned              PWidth = AWidth + BWidth,
