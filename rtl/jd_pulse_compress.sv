@@ -115,8 +115,10 @@ module jd_pulse_compress (
   assign chirp = (launch_regs_i.launch_mode == LAUNCH_CHIRP);
 
   // Follow the launch mode at the end of even cycles only, so that the unit always stops for an
-  // even number of cycles and the cycle count keeps the parity of the sample path. The enable is
-  // set in reset, so that a bin in the first cycle after reset is taken in chirp mode.
+  // even number of cycles and the cycle count keeps the parity of the sample path. The unit is idle
+  // once the last bin has left, but the inverse engines still give the discarded half of the last
+  // block, so the unit stops only after that. The enable is set in reset, so that a bin in the
+  // first cycle after reset is taken in chirp mode.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= 1'b0;
@@ -124,7 +126,7 @@ module jd_pulse_compress (
     end else begin
       phase_q <= !phase_q;
       if (!phase_q) begin
-        en_q <= chirp;
+        en_q <= chirp || inv_valid;
       end
     end
   end

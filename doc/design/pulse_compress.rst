@@ -77,7 +77,7 @@ The H sets hold 36 of the 39 bits in the lower 1,024 words of their macros, whic
 Spectral product
 ----------------
 
-Each part of X is split into a signed upper half and an unsigned lower half of 16 bits, so each channel uses eight 17 by 18-bit multipliers (the carry-save stage ``jd_csa_mul`` that ``jd_dc_mul`` also uses, and a final add, two stages each) instead of four of 32 by 18 bits. The halves are summed with their signs in one stage and joined in the next, with one add of 36 bits per stage. The exact product of 50 bits is then shifted right by S + 3, keeping the floor, and the last stage adds one and drops the lowest bit, which rounds half up to the 12 fraction bits of Z. X carries 6 fraction bits and Z 12, so the scale of 2^-(S + 10) is a shift by S + 4. The rounding stage increments a 37-bit word, which is a shorter carry path than an add of two 37-bit words. Assertions check that the shifted product fits 37 bits and that Z fits 36.
+Each part of X is split into a signed upper half and an unsigned lower half of 16 bits, so each channel uses eight 17 by 18-bit multipliers (the carry-save stage ``jd_dc_mul_csa`` that ``jd_dc_mul`` also uses, and a final add, two stages each) instead of four of 32 by 18 bits. The halves are summed with their signs in one stage and joined in the next, with one add of 36 bits per stage. The exact product of 50 bits is then shifted right by S + 3, keeping the floor, and the last stage adds one and drops the lowest bit, which rounds half up to the 12 fraction bits of Z. X carries 6 fraction bits and Z 12, so the scale of 2^-(S + 10) is a shift by S + 4. The rounding stage increments a 37-bit word, which is a shorter carry path than an add of two 37-bit words. Assertions check that the shifted product fits 37 bits and that Z fits 36.
 
 The settings of a block (set, shift and whether it is the pulse's last block) are pushed into a four-entry queue when its feed starts and taken when its first element leaves the forward engine. At most two blocks are in the forward engine at once.
 
@@ -110,7 +110,7 @@ Enable
 
 The unit holds still outside chirp mode through a synchronous clock enable, not a clock gate. A clock enable keeps the block on one clock, so clock tree synthesis, the Yosys elaboration check and the gate-level simulations, which take their cell functions from the liberty files, need no clock-gate cell or model. It removes the data toggling of the unit's registers and macros but not the clock power of its flops. A clock gate behind a project wrapper can add that later without changing the schedule.
 
-The enable ``en_q`` takes the launch mode at the end of every even cycle of a free-running phase bit, and it is set in reset. The unit therefore stops only for an even number of cycles, and the low bit of the cycle counter always equals the phase bit. The phase bit and ``en_q`` are the only registers that change in gate mode. The table gives what holds each part of the unit.
+The enable ``en_q`` takes the launch mode at the end of every even cycle of a free-running phase bit, and it is set in reset. It stays set while the inverse engines still give the discarded half of the last block, because ``idle_o`` rises before that half has left, and the unit must not stop with a block in its engines. The unit therefore stops only for an even number of cycles, and the low bit of the cycle counter always equals the phase bit. The phase bit and ``en_q`` are the only registers that change in gate mode. The table gives what holds each part of the unit.
 
 ====================================  ==============================================================================
 Part                                  Held by

@@ -148,7 +148,7 @@ A reset clears everything in the unit except the H memory, and no bin of a pulse
 Mode changes
 ~~~~~~~~~~~~
 
-The compressor starts or stops one or two cycles after ``launch_regs_i.launch_mode`` changes, always at the end of an even cycle counted from reset, so every stop lasts an even number of cycles and the unit's bin slots keep the parity of the sample path. It takes no bin in those one or two cycles. Because LAUNCH_MODE changes only while CTRL.ENABLE is 0 and STATUS.IDLE is 1, the unit is empty whenever it stops or starts, and D, the busy rule, ``idle_o`` and the events hold exactly after any number of mode changes. After a reset the unit runs in the first cycle, so a chirp-mode bin in the first cycle after reset is taken.
+The compressor starts one or two cycles after ``launch_regs_i.launch_mode`` selects chirp mode, and it takes no bin in those cycles. It stops one or two cycles after gate mode is selected, or once its inverse engines have given the discarded second half of the last block if that comes later, which is at most 1,024 cycles after ``idle_o`` rose. It starts and stops only at the end of an even cycle counted from reset, so every stop lasts an even number of cycles and the unit's bin slots keep the parity of the sample path. Because LAUNCH_MODE changes only while CTRL.ENABLE is 0 and STATUS.IDLE is 1, the unit is empty whenever it stops or starts, and D, the busy rule, ``idle_o`` and the events hold exactly after any number of mode changes. After a reset the unit runs in the first cycle, so a chirp-mode bin in the first cycle after reset is taken.
 
 A mode change leaves the delay lines of the FFT engines as they are. Their contents are don't-care, because no output of an engine is taken from a delay line before a whole block has passed through it after the engine started. The pass-through outputs of gate mode follow ``launch_mode`` in the same cycle.
 
