@@ -278,7 +278,7 @@ The chirped launch, its DAC waveform, the drain and the compression sets are che
    * - ``arm_held_step``
      - A step whose notice comes before an ARM and whose ``step_o`` finds the scheduler armed, taken and refused. The launches move as for any step taken while armed, and a step that leaves the next grid point more than 2^30 ns away disarms at J - 4.
    * - ``chirp_guard``
-     - In chirp mode a window counts as open until one hop after its last look-ahead bin, so a launch whose window would start within that hop is refused with its overlap event. Known issue: the re-ARM of the test gives no launch within 3,000 cycles in any of its three cases, gate mode included, so the refusal is not reached.
+     - The chirp-mode window rule at its limit, with W = 1,024 and C = 16, so a window counts as open for 2·(W + C - 1 + 512) = 3,102 cycles. Each case runs two launches, disarms after the second and arms again with T0 placed so that the new run's first window starts 3,100 or 3,102 cycles after the last window. This spacing needs no step or fast addend, because an ARM takes a T0 from 4,096 ns ahead. At 3,100 cycles, the last slot of the hop, the launch is refused: exactly one ``win_overlap`` event at its c_0 + 4, CNT_WIN_OVERLAP 1, IRQ WIN_OVERLAP set, no window and no trace, while its gate leaves on the grid and CNT_LAUNCHED counts it. At 3,102 cycles, and in gate mode at 3,100 cycles, the launch is accepted with no event, CNT_WIN_OVERLAP 0, IRQ WIN_OVERLAP clear, its own window and its trace. In every case the testbench decides the outcome from the window rule on the observed launch edges, checks every launch on its grid and every window start against the slot of its launch edge and every window's length, and requires the launch after the new run's first to open its window and to be traced.
    * - ``regs_unit_chirp_regs``
      - At the control unit bench, the reset values and static outputs of the chirp and compression registers, every shadow field captured by ARM and APPLY and refused while APPLY is pending, LAUNCH_MODE taken only with ENABLE clear and the drain over (refused in a drain up to the cycle before IDLE rises), DAC_LATENCY frozen from ARM until disarmed with the ARMED refusal bit, and the H coefficient port with its strobes, address stepping, wrap and APPLY refusal, with every beat checked at the compressor port.
    * - ``regs_unit_chirp_checks``

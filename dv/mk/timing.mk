@@ -30,6 +30,6 @@ $(call test_run,launch_cancel_edge,timing,+test=launch_cancel_edge +seed=22)
 $(call test_run,chirp_gate,timing,+test=chirp_gate +seed=23)
 # A step whose notice comes before ARM and whose step_o comes after it, taken and refused
 $(call test_run,arm_held_step,timing,+test=arm_held_step +seed=24)
-# Chirp mode: a launch whose window starts within one hop after the previous window is refused
+# Chirp mode: a re-ARM places a window in the last slot of the hop after the previous window, where it
+# is refused, and in the first slot after the hop, where it is accepted. Gate mode accepts the first spacing.
 $(call test_run,chirp_guard,timing,+test=chirp_guard +seed=25)
-chirp_guard_XFAIL := the re-arm of the test gives no launch within 3,000 cycles in any of its three cases, gate mode included, so the refusal is not reached

@@ -23,12 +23,15 @@ step_t applied_value[$];
 longint arm_cycle[$];
 longint step_disarm_cycle[$];
 longint armed_cycle[$];
-int overlap_count;
+longint overlap_cycle[$];
 
-// Window lengths at the capture output, in cycles with the window bit set
+// Windows at the capture output: lengths in cycles with the window bit set, and the c_0 of each
+localparam int CaptureDelay = 5;
 bit window_open;
+bit sop_high;
 longint window_cycles;
 longint window_lengths[$];
+longint window_start[$];
 
 always @(posedge clk) begin
   if (lead_watch && rst_n) begin
@@ -50,7 +53,7 @@ always @(posedge clk) begin
       notice_value.push_back(u_dut.step_notice);
     end
     if (u_dut.sched_cmd.arm) arm_cycle.push_back(cycle);
-    if (u_dut.cap_events.win_overlap) overlap_count++;
+    if (u_dut.cap_events.win_overlap) overlap_cycle.push_back(cycle);
     if (u_dut.sched_events.step_disarm) step_disarm_cycle.push_back(cycle);
     if (u_dut.sched_status.armed) armed_cycle.push_back(cycle);
     if (u_dut.step_applied.valid) begin
@@ -65,6 +68,8 @@ always @(posedge clk) begin
       window_lengths.push_back(window_cycles);
       window_open = 0;
     end
+    if (u_dut.adc_beat.side.sop && !sop_high) window_start.push_back(cycle - CaptureDelay);
+    sop_high = u_dut.adc_beat.side.sop;
   end
 end
 
@@ -87,8 +92,9 @@ function automatic void lead_clear();
   step_disarm_cycle.delete();
   armed_cycle.delete();
   window_lengths.delete();
+  window_start.delete();
   window_open = 0;
-  overlap_count = 0;
+  overlap_cycle.delete();
 endfunction
 
 function automatic bit has_cycle(longint list[$], longint value);
@@ -379,53 +385,169 @@ task automatic test_arm_held_step();
   lead_watch = 0;
 endtask
 
-// In chirp mode a window counts as open until one hop after its last look-ahead bin
+// First port cycle of the slot that holds a position, on the slot parity of a known slot start
+function automatic longint slot_of(longint position, longint known_slot);
+  longint start = position >>> 3;
+  if (((start - known_slot) % 2) != 0) start--;
+  return start;
+endfunction
+
+// Check that a launch has one frame with its launch time and grid index, or none when it was refused
+function automatic void check_traced(int first_header, int launch, int grid_index, bit traced);
+  tfix_t pin = pin_time(launch_dec.rise_cycle[launch], launch_dec.rise_bin[launch], ser_latency);
+  int frames = 0;
+  for (int h = first_header; h < header_index.size(); h++) begin
+    if (header_time[h] == ((pin >>> 32) <<< 32) && header_index[h] == grid_index) frames++;
+  end
+  check(frames == int'(traced), $sformatf("launch %0d (grid point %0d): %0d frames, expected %0d", launch,
+                                          grid_index, frames, traced));
+endfunction
+
+// In chirp mode a window counts as open until one hop after its last look-ahead bin. Each case disarms
+// after the second launch and arms again with T0 placed so that the new run's first window starts a
+// chosen number of cycles after the last one. The ARM needs T0 at least 4,096 ns ahead, so the window
+// is long enough for that spacing to reach into the hop.
 task automatic test_chirp_guard();
-  int gaps[3] = '{800, 1300, 800};
-  int modes[3] = '{1, 1, 0};
-  lead_clear();
+  localparam int GuardLength = 1024;
+  localparam int GuardComp = 16;
+  localparam int GuardChirp = 16;
+  localparam int SlotBin = 5;
+  localparam int OpenChirp = 2 * (GuardLength + GuardComp - 1 + 512);
+  int spacings[3] = '{OpenChirp - 2, OpenChirp, OpenChirp - 2};
+  bit modes[3] = '{1, 1, 0};
+  bit refusals[3] = '{1, 0, 0};
+  tfix_t period = tfix_t'(10_000) <<< 32;
   lead_watch = 1;
   wr(RegSerLatency, ser_latency);
   for (int g = 0; g < 3; g++) begin
-    tfix_t t0, now;
-    longint last, access_cycle;
-    int overlaps = 0;
-    $display("[%0d] %s mode, next launch %0d cycles after the last one", cycle,
-             modes[g] ? "chirp" : "gate", gaps[g]);
+    tfix_t t0, start_time;
+    longint t0_ns, last_c0, target_c0, new_c0, open_end, position, start;
+    logic [31:0] overlaps, launched, status;
+    bit irq_overlap, irq_refused, refuse;
+    int indices[$];
+    int first_header, first_frame, gate, window;
+    first_header = header_index.size();
+    first_frame = frame_lengths.size();
+    gate = modes[g] ? 16 * GuardChirp : 60;
+    window = modes[g] ? GuardLength + GuardComp - 1 : GuardLength;
+    $display("[%0d] %s mode, next window %0d cycles after the last one", cycle,
+             modes[g] ? "chirp" : "gate", spacings[g]);
+
+    // Run two launches of a first ARM
+    lead_clear();
     wr(RegLaunchMode, modes[g]);
-    set_config(10_000, 0, 32, 60, 32'h0010_0000);
-    wr(RegCompBins, 16);
+    set_config(10_000, 0, GuardLength, 60, 32'h0010_0000);
+    wr(RegChirpBins, GuardChirp);
+    wr(RegCompBins, GuardComp);
     wr(RegCtrl, 1);
+    clear_irq();
+    wr(RegCntWinOverlap, 0);
+    wr(RegCntLaunched, 0);
     launch_dec.clear();
-    window_lengths.delete();
-    overlap_count = 0;
     arm_after(30_000, t0);
     wait_launches(2, 200_000);
 
-    // Disarm after the launch and arm again with T0 a fixed number of cycles after it
-    last = launch_dec.rise_cycle[launch_dec.rise_cycle.size()-1];
+    // Disarm after the second launch, once its window has opened
     wr(RegCmd, 32'h4);
-    read_time(now, access_cycle);
-    time_model.calibrate(access_cycle, now);
-    t0 = ((time_model.at(last) + tfix_t'(gaps[g]) * time_model.addend) >>> 32) <<< 32;
-    wr(RegT0SecLo, 32'((t0 >>> 32) / 64'd1_000_000_000));
-    wr(RegT0SecHi, 32'(((t0 >>> 32) / 64'd1_000_000_000) >> 32));
-    wr(RegT0Ns, 32'((t0 >>> 32) % 64'd1_000_000_000));
-    wr(RegCmd, 32'h2);
-    wait_cycles(3_000);
-    overlaps = overlap_count;
-    check(launch_dec.rise_cycle.size() >= 3, "no launch after the new arm");
-    if (launch_dec.rise_cycle.size() >= 3) begin
-      longint gap = launch_dec.rise_cycle[2] - launch_dec.rise_cycle[1];
-      bit refuse = modes[g] && gap < 2 * (32 + 16 - 1 + 512);
-      $display("[%0d] launches %0d cycles apart, %0d overlap events", cycle, gap, overlaps);
-      check(overlaps == int'(refuse), $sformatf("%0d overlap events for launches %0d cycles apart",
-                                                overlaps, gap));
-      check(window_lengths.size() == (refuse ? 2 : 3),
-            $sformatf("%0d windows for three launches", window_lengths.size()));
+    start = cycle;
+    while (window_start.size() < 2 && cycle - start < 100) @(posedge clk);
+    if (window_start.size() < 2 || port_cycle.size() < 2) begin
+      check(0, $sformatf("%0d windows and %0d launch events after two launches", window_start.size(),
+                         port_cycle.size()));
+      break;
     end
-    overlap_count = 0;
+    check_launch_grid(t0, period, 0, gate, indices);
+    check(indices.size() == 2 && indices[0] == 0 && indices[1] == 1, "first run off its grid");
+    for (int e = 0; e < 2; e++) begin
+      longint edge_position = 8 * port_cycle[e] + port_bin[e];
+      check(port_cycle[e] == launch_dec.rise_cycle[e] && port_bin[e] == launch_dec.rise_bin[e],
+            $sformatf("launch event %0d in cycle %0d bin %0d, gate edge in cycle %0d bin %0d", e,
+                      port_cycle[e], port_bin[e], launch_dec.rise_cycle[e], launch_dec.rise_bin[e]));
+      check(edge_position >= 8 * window_start[e] && edge_position < 8 * window_start[e] + 16,
+            $sformatf("launch %0d at position %0d, window from cycle %0d", e, edge_position,
+                      window_start[e]));
+    end
+
+    // Arm again with the new window's start in bin SlotBin of the target slot
+    last_c0 = window_start[1];
+    target_c0 = last_c0 + spacings[g];
+    position = 8 * target_c0 + SlotBin;
+    start_time = pin_time(position >>> 3, int'(position & 7), ser_latency);
+    t0_ns = longint'((start_time + NsUnit - 1) >>> 32);
+    t0 = tfix_t'(t0_ns) <<< 32;
+    wr(RegT0SecLo, 32'(t0_ns / 64'd1_000_000_000));
+    wr(RegT0SecHi, 32'((t0_ns / 64'd1_000_000_000) >> 32));
+    wr(RegT0Ns, 32'(t0_ns % 64'd1_000_000_000));
+    wr(RegCmd, 32'h2);
+    wait_cycles(30);
+    rd(RegStatus, status);
+    irq_bit(IrqArmRefused, irq_refused);
+    check(status[2] && !irq_refused,
+          $sformatf("second ARM with T0 %0d ns after the last launch: ARMED %0d, ARM_REFUSED %0d",
+                    longint'((t0 - pin_time(port_cycle[1], port_bin[1], ser_latency)) >>> 32), status[2],
+                    irq_refused));
+
+    // Let the new run launch twice, then disarm and drain the traces
+    wait_launches(4, 20_000);
     wr(RegCmd, 32'h4);
+    wait_cycles(12_000);
+    if (port_cycle.size() != 4 || launch_dec.rise_cycle.size() != 4) begin
+      check(0, $sformatf("%0d launch events and %0d gate edges, expected 4", port_cycle.size(),
+                         launch_dec.rise_cycle.size()));
+      break;
+    end
+
+    // Decide the new run's first launch by the window rule
+    new_c0 = slot_of(8 * port_cycle[2] + port_bin[2], last_c0);
+    open_end = last_c0 + 2 * window + (modes[g] ? 2 * 512 : 0);
+    refuse = new_c0 < open_end || port_cycle[2] < last_c0;
+    $display("[%0d] window slots %0d and %0d, %0d cycles apart, open to %0d: %s", cycle, last_c0, new_c0,
+             new_c0 - last_c0, open_end, refuse ? "refused" : "accepted");
+    check(new_c0 == target_c0, $sformatf("new window at cycle %0d, placed for %0d", new_c0, target_c0));
+    check(refuse == refusals[g], $sformatf("the window rule gives %0d refusals, the case wants %0d",
+                                           refuse, refusals[g]));
+
+    // Check the launches, the overlap event and the windows
+    check_launch_grid(t0, period, 2, gate, indices);
+    check(indices.size() == 2 && indices[0] == 0 && indices[1] == 1, "second run off its grid");
+    check(overlap_cycle.size() == int'(refuse),
+          $sformatf("%0d win_overlap events, expected %0d", overlap_cycle.size(), refuse));
+    if (refuse && overlap_cycle.size() > 0) begin
+      check(overlap_cycle[0] == new_c0 + 4,
+            $sformatf("win_overlap in cycle %0d, expected c_0 + 4 = %0d", overlap_cycle[0], new_c0 + 4));
+    end
+    check(window_start.size() == 4 - int'(refuse),
+          $sformatf("%0d windows for four launches, %0d refused", window_start.size(), refuse));
+    for (int e = 2; e < 4; e++) begin
+      longint slot = slot_of(8 * port_cycle[e] + port_bin[e], last_c0);
+      bit opens = e == 3 || !refuse;
+      check(has_cycle(window_start, slot) == opens,
+            $sformatf("launch %0d: window at cycle %0d seen %0d, expected %0d", e, slot,
+                      has_cycle(window_start, slot), opens));
+    end
+    foreach (window_lengths[w]) begin
+      check(window_lengths[w] == 2 * window,
+            $sformatf("window %0d held %0d cycles, expected %0d bins", w, window_lengths[w], window));
+    end
+
+    // Check the counter, the interrupt and the traces
+    rd(RegCntWinOverlap, overlaps);
+    rd(RegCntLaunched, launched);
+    irq_bit(IrqWinOverlap, irq_overlap);
+    $display("[%0d] CNT_WIN_OVERLAP %0d, IRQ WIN_OVERLAP %0d, CNT_LAUNCHED %0d, %0d frames", cycle,
+             overlaps, irq_overlap, launched, frame_lengths.size() - first_frame);
+    check(overlaps == 32'(refuse) && irq_overlap == refuse,
+          $sformatf("CNT_WIN_OVERLAP %0d and IRQ WIN_OVERLAP %0d, expected %0d", overlaps, irq_overlap,
+                    refuse));
+    check(launched == 4, $sformatf("CNT_LAUNCHED %0d, expected 4", launched));
+    for (int e = 0; e < 4; e++) check_traced(first_header, e, e % 2, e != 2 || !refuse);
+    check(frame_lengths.size() - first_frame == 4 - int'(refuse),
+          $sformatf("%0d frames, expected %0d", frame_lengths.size() - first_frame, 4 - int'(refuse)));
+    for (int f = first_frame; f < frame_lengths.size(); f++) begin
+      check(frame_lengths[f] == 3 + GuardLength / 8 + 1,
+            $sformatf("frame %0d has %0d beats", f, frame_lengths[f]));
+    end
+    check_lead_records(cycle);
     wr(RegCtrl, 0);
     wait_cycles(20_000);
   end

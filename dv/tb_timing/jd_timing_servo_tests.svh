@@ -18,12 +18,10 @@ localparam logic [11:0] RegCntMissing = 12'h240;
 localparam logic [11:0] RegCntLockGained = 12'h248;
 localparam logic [11:0] RegCntLockLost = 12'h24C;
 localparam logic [11:0] RegCntRefReturn = 12'h250;
-localparam logic [11:0] RegCntWinOverlap = 12'h254;
 
 localparam int IrqRefLoss = 15;
 localparam int IrqLockLost = 21;
 localparam int IrqRefReturn = 25;
-localparam int IrqWinOverlap = 26;
 
 localparam int StatusArmed = 2;
 localparam int StatusApplyPending = 3;

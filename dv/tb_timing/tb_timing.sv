@@ -50,6 +50,7 @@ module tb_timing;
   localparam logic [11:0] RegCntLaunchSkipped = 12'h22C;
   localparam logic [11:0] RegCntLaunched = 12'h230;
   localparam logic [11:0] RegCntGlitch = 12'h238;
+  localparam logic [11:0] RegCntWinOverlap = 12'h254;
 
   // Interrupt bits
   localparam int IrqApplied = 0;
@@ -59,6 +60,7 @@ module tb_timing;
   localparam int IrqLaunchSkipped = 12;
   localparam int IrqGlitch = 16;
   localparam int IrqTsNew = 24;
+  localparam int IrqWinOverlap = 26;
 
   localparam tfix_t Addend = tfix_t'(64'h1_E000_0000);
   localparam int MinSpacingSlack = 0;
