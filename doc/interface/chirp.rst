@@ -52,7 +52,7 @@ A CMD.DISARM, or a CTRL write that clears ENABLE, in access cycle a reaches the 
 Receive window
 --------------
 
-In chirp mode the capture opens a window of W + C - 1 bins at each accepted launch, where W is WIN_LENGTH and C is COMP_BINS of the launch's ring entry. Bins W to W + C - 2 are look-ahead bins. They are processed by the capture and the downconverter like every other bin, with ``eop`` on the last look-ahead bin and their bin number modulo 2^17 in ``hdr.bin``, and they feed the compressor, which never passes them on. For the refusal rules of the sample path section the previous window counts as open until 512 bins (one hop) after its last look-ahead bin, so a launch whose c_0 falls before c_0 + 2·(W + C - 1 + 512) of the previous accepted window is refused with the ``win_overlap`` event at c_0 + 4, and a launch that arrives while the earlier window has not opened yet is refused as in gate mode. APPLY keeps launches apart by more than this (see Rules), so a refusal needs a fast addend or a time step, as in gate mode.
+In chirp mode the capture opens a window of W + C - 1 bins at each accepted launch, where W is WIN_LENGTH and C is COMP_BINS of the launch's ring entry. Bins W to W + C - 2 are look-ahead bins. They are processed by the capture and the downconverter like every other bin, with ``eop`` on the last look-ahead bin and their bin number modulo 2^17 in ``hdr.bin``, and they feed the compressor, which never passes them on. For the refusal rules of the sample path section the previous window counts as open until 512 bins (one hop) after its last look-ahead bin, so a launch whose c_0 falls before c_0 + 2·(W + C - 1 + 512) of the previous accepted window is refused with the ``win_overlap`` event at c_0 + 4, and a launch that arrives while the earlier window has not opened yet is refused as in gate mode. APPLY keeps launches apart by more than this (see Rules), so a refusal needs a fast addend, a time step or a re-ARM close behind the last launch, as in gate mode.
 
 The downconverter marks the bins that it outputs as zero because they are unsettled (see Changing the NCO increment in the sample path section) with ``dc_unsettled_o``, which is valid with ``dc_o``.
 
