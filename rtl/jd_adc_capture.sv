@@ -22,6 +22,7 @@ module jd_adc_capture (
     output jd_pkg::cap_desc_t                                                 cap_desc_o,
     output jd_pkg::cap_status_t                                               cap_status_o,
     output jd_pkg::cap_events_t                                               cap_events_o,
+    output logic                                                              odd_cycle_o,
     output logic                                                              idle_o
 );
 
@@ -287,6 +288,7 @@ module jd_adc_capture (
     end
   end
 
+  assign odd_cycle_o = first_q;
   assign cap_events_o = '{ovr_bin: ovr_bin_q, tp_err: tp_error_q, win_overlap: overlap_q};
   assign cap_status_o = '{
           tp_lock_x: tp_lock_x,

@@ -16,6 +16,7 @@ module jd_pulse_compress (
     /* verilator lint_off UNUSEDSIGNAL */
     input  jd_pkg::launch_regs_t                        launch_regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                        odd_cycle_i,
     input  jd_pkg::ring_t                               ring_i,
     input  jd_pkg::dc_bin_t                             dc_i,
     input  logic                                        dc_unsettled_i,
@@ -52,7 +53,6 @@ module jd_pulse_compress (
   end
 
   logic chirp;
-  logic phase_q;
   logic en_q;
   logic [CycleWidth-1:0] cycle_q;
 
@@ -115,19 +115,16 @@ module jd_pulse_compress (
   assign chirp = (launch_regs_i.launch_mode == LAUNCH_CHIRP);
 
   // Follow the launch mode at the end of even cycles only, so that the unit always stops for an
-  // even number of cycles and the cycle count keeps the parity of the sample path. The unit is idle
+  // even number of cycles and the cycle count keeps the parity of the sample path. The parity comes
+  // from the capture, so that no register of this unit toggles while it is held. The unit is idle
   // once the last bin has left, but the inverse engines still give the discarded half of the last
   // block, so the unit stops only after that. The enable is set in reset, so that a bin in the
   // first cycle after reset is taken in chirp mode.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q <= 1'b0;
-      en_q    <= 1'b1;
-    end else begin
-      phase_q <= !phase_q;
-      if (!phase_q) begin
-        en_q <= chirp || inv_valid;
-      end
+      en_q <= 1'b1;
+    end else if (!odd_cycle_i) begin
+      en_q <= chirp || inv_valid;
     end
   end
 
@@ -375,8 +372,9 @@ module jd_pulse_compress (
   // that the cycle count keeps the parity of the cycle
   `JD_PC_ASSERT(stop_when_idle_a, $fell(en_q) |-> $past(idle))
   `JD_PC_ASSERT(no_bin_held_a, chirp && dc_i.hdr.valid |-> en_q)
-  `JD_PC_ASSERT(parity_kept_a, en_q |-> cycle_q[0] == phase_q)
+  `JD_PC_ASSERT(parity_kept_a, en_q |-> cycle_q[0] == odd_cycle_i)
   `JD_PC_ASSERT(held_a, !en_q |=> $stable({cycle_q, pc, events, busy, idle}))
+  `JD_PC_ASSERT(enable_held_a, !en_q && !chirp |=> !en_q)
   `JD_PC_ASSERT(engines_held_a, !en_q |-> !feed_valid && !fwd_valid && !spec_valid && !inv_valid)
 
 `ifndef SYNTHESIS

@@ -99,6 +99,7 @@ module jd_top
   cap_events_t cap_events;
   cap_desc_t cap_desc;
   logic cap_idle;
+  logic odd_cycle;
   adc_beat_t adc_beat;
 
   coef_wr_t coef_wr;
@@ -174,6 +175,7 @@ module jd_top
       .cap_desc_o(cap_desc),
       .cap_status_o(cap_status),
       .cap_events_o(cap_events),
+      .odd_cycle_o(odd_cycle),
       .idle_o(cap_idle)
   );
 
@@ -192,6 +194,7 @@ module jd_top
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .launch_regs_i(launch_regs),
+      .odd_cycle_i(odd_cycle),
       .ring_i(ring),
       .dc_i(dc_bin),
       .dc_unsettled_i(dc_unsettled),

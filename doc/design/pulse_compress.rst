@@ -110,7 +110,7 @@ Enable
 
 The unit holds still outside chirp mode through a synchronous clock enable, not a clock gate. A clock enable keeps the block on one clock, so clock tree synthesis, the Yosys elaboration check and the gate-level simulations, which take their cell functions from the liberty files, need no clock-gate cell or model. It removes the data toggling of the unit's registers and macros but not the clock power of its flops. A clock gate behind a project wrapper can add that later without changing the schedule.
 
-The enable ``en_q`` takes the launch mode at the end of every even cycle of a free-running phase bit, and it is set in reset. It stays set while the inverse engines still give the discarded half of the last block, because ``idle_o`` rises before that half has left, and the unit must not stop with a block in its engines. The unit therefore stops only for an even number of cycles, and the low bit of the cycle counter always equals the phase bit. The phase bit and ``en_q`` are the only registers that change in gate mode. The table gives what holds each part of the unit.
+The enable ``en_q`` takes the launch mode at the end of every even cycle, and it is set in reset. The cycle parity comes from the capture's free-running slot bit on ``odd_cycle_i``, so that no register of the compressor toggles while it is held. The enable stays set while the inverse engines still give the discarded half of the last block, because ``idle_o`` rises before that half has left, and the unit must not stop with a block in its engines. The unit therefore stops only for an even number of cycles, and the low bit of the cycle counter always equals ``odd_cycle_i`` while it runs. ``en_q`` changes only at a mode change, so in gate mode no register of the unit changes. The table gives what holds each part of the unit.
 
 ====================================  ==============================================================================
 Part                                  Held by

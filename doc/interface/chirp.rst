@@ -68,6 +68,7 @@ Port                  Dir  Type                    Function
 clk_i                 in   logic                   Sample clock
 rst_ni                in   logic                   Asynchronous reset, active low
 launch_regs_i         in   launch_regs_t           LAUNCH_MODE
+odd_cycle_i           in   logic                   1 in the odd cycles counted from reset, from the capture
 ring_i                in   ring_t                  Configuration ring
 dc_i                  in   dc_bin_t                Downconverter output, one bin per slot at most
 dc_unsettled_i        in   logic                   The bin on ``dc_i`` is unsettled

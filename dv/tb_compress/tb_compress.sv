@@ -9,10 +9,21 @@ module tb_compress;
 
   tb_compress_if vif (.clk(clk));
 
+  // Count the cycle parity from reset, as the capture does for the compressor in the block
+  logic odd_cycle;
+  always_ff @(posedge clk or negedge vif.rst_n) begin
+    if (!vif.rst_n) begin
+      odd_cycle <= 1'b0;
+    end else begin
+      odd_cycle <= !odd_cycle;
+    end
+  end
+
   jd_pulse_compress u_dut (
       .clk_i(clk),
       .rst_ni(vif.rst_n),
       .launch_regs_i(vif.launch_regs),
+      .odd_cycle_i(odd_cycle),
       .ring_i(vif.ring),
       .dc_i(vif.dc),
       .dc_unsettled_i(vif.dc_unsettled),
