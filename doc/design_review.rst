@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The cases R4-1 to R4-13 came from the servo, sample-path, formal and coverage work that followed, and R4-5 replaces the rule of R3-2. The chirped launch and pulse compression of release 1.1 was reviewed in the same way before its design work, which gave DR-15 to DR-19, and the cases R5-1 to R5-4 were found in its design and tests.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a failing case, and the architecture carries each fix. A second reading of the plan added the cases R2-1 to R2-5. The cases R3-1 to R3-7 are faults that were found in the design and its tests once the units ran together, and each was fixed at its cause. The cases R4-1 to R4-13 came from the servo, sample-path, formal and coverage work that followed, and R4-5 replaces the rule of R3-2. The chirped launch and pulse compression of release 1.1 was reviewed in the same way before its design work, which gave DR-15 to DR-19, and the cases R5-1 to R5-9 were found in its design and tests.
 
 The Covered by column names the tests and runs that cover each case. A run named there is a ``make test`` run unless another target is given, and a task in parentheses after ``make formal`` is one of its proof tasks. The last column gives their result on the RTL of this release. Passed means that the run was seen to pass on this release, in ``make test`` or by ``make run-NAME``, and that the proof task passed in ``make formal``. A reach or sanity task passes when it fails as it must. The long runs that are started by name, outside ``make test``, give their result where they were run on this release. The synthesis and layout rows were not run again for this table, and their figures are in the Results of release 1.0 section of the README, each with the make target that measured it.
 
@@ -282,9 +282,9 @@ The Covered by column names the tests and runs that cover each case. A run named
    * - R5-1
      - The word widths first written for the compressor rounded Z to 8 fraction bits ahead of the unscaled inverse FFT, which adds up to 1,024 of those rounding errors in every output, so about 0.2 % of the output parts were one step outside the 0.5625 LSB bound (worst 0.655 LSB in ``compress_longest``).
      - medium
-     - Z and the inverse FFT keep 12 fraction bits (36-bit Z, 46-bit inverse parts), and the bound is stated for COMP_SHIFT from 16 to 31, below which the forward FFT's roundings can pass it with a full-range H.
-     - The twelve ``compress_*`` runs
-     - All twelve passed after the change. Before it they missed by one output step on about 0.2 % of parts
+     - Z and the inverse FFT keep 12 fraction bits (36-bit Z, 46-bit inverse parts), and the bound is stated for COMP_SHIFT from 16 to 31, below which the forward FFT's roundings can pass it with a full-range H (see R5-7).
+     - The fourteen ``compress_*`` runs
+     - All fourteen passed. Before the change the first twelve missed by one output step on about 0.2 % of parts
    * - R5-2
      - The specification gave the end of a drain of idle units as A + 513 and the cancel of a decided launch from the access cycle of the DISARM, while release 1.0 and this design give A + 514 and count from the cycle after the access cycle, where the command reaches the scheduler.
      - low
@@ -301,5 +301,35 @@ The Covered by column names the tests and runs that cover each case. A run named
      - A launch taken straight after a pulse changed DAC_AMP for the previous pulse's last samples, because the generator's lanes read the amplitude of the newest launch.
      - medium
      - Each lane holds DAC_AMP from its own load.
-     - None in ``make test``. The case was found by a bench of the generator alone that is not part of the project, and no committed run launches right after a pulse with another DAC_AMP (known issues).
-     - Not run in this table
+     - ``top_dac_chirp_amp_d63_s0``, ``top_dac_chirp_amp_d0_s255``, ``top_dac_gate_amp_d63_s0``, ``top_dac_gate_amp_d0_s255``: two launches at the shortest period that APPLY allows, the second with another DAC_AMP (and CHIRP_F0 in chirp mode), every DAC sample against float64
+     - All four passed, peak error 1 LSB
+   * - R5-5
+     - The compressor's four FFT engines, delay lines and macros advanced every cycle in gate mode too, where the architecture asks that the unit holds still. That cost power in the default mode and made every gate-mode top-level simulation about three times slower than in release 1.0.
+     - medium
+     - One clock enable from LAUNCH_MODE, taken at the end of even cycles with the parity from the capture, holds every register and memory access of the unit outside chirp mode, and the engines hold on their own run signal. H writes are still taken. Assertions check that nothing changes while the unit is held.
+     - ``chirp_mode_switch`` (gate, chirp, gate, chirp with every trace against the model), ``compress_bypass``, the compressor's hold assertions in every run
+     - Passed
+   * - R5-6
+     - With the enable of R5-5 following the mode alone, a change to gate mode right after the last output bin froze the inverse engines with the discarded second half of the last block inside them, because ``idle_o`` rises before that half has left.
+     - medium
+     - The enable stays set while the inverse engines still give output, at most 1,024 cycles after ``idle_o``, and an assertion checks that the unit stops only while it is empty.
+     - ``compress_bypass``
+     - Passed. It failed on the assertions of the engines before the fix
+   * - R5-7
+     - APPLY accepted COMP_SHIFT 10 to 15 in chirp mode, where the forward FFT's roundings and the twiddle error can take the compressor's output past its 0.5625 LSB bound with a full-range H.
+     - medium
+     - APPLY and ARM refuse COMP_SHIFT below 16 in chirp mode with the field range reason, as the other chirp field checks do. Gate mode accepts any value, as before.
+     - ``compress_shift16`` and ``compress_shift31`` (full-scale input and full-range H at both ends of the accepted range, with the NumPy check), ``top_chirp_comp_shift`` (15 refused, 16 taken), ``top_chirp_apply_reject``, ``regs_unit_chirp_checks``
+     - Passed. Worst unclamped part 0.5143 LSB at 16 and 0.5048 LSB at 31
+   * - R5-8
+     - ``chirp_guard`` re-armed with a T0 only 1,379 to 2,317 ns after the last launch, below the 4,096 ns lead that an ARM needs, so every re-ARM was refused and the chirp-mode refusal of a window inside its look-ahead and hop margin was never reached. With a 32-bin window the margin was also shorter than any re-ARM could reach.
+     - low
+     - The test uses a 1,024-bin window and places the re-ARM so that the new window starts in the last slot of the hop margin (refused) or in the first slot after it (taken), in chirp mode and at the same spacing in gate mode.
+     - ``chirp_guard``
+     - Passed
+   * - R5-9
+     - The specification said that a window refusal needs a fast addend or a commanded time step. A disarm and a re-ARM with a T0 close behind the last launch also reaches it, because an ARM needs T0 only 4,096 ns ahead.
+     - low
+     - The sample path and chirped launch sections name the re-ARM as a third way.
+     - ``chirp_guard``
+     - Passed
