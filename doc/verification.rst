@@ -420,9 +420,9 @@ Of the streamer runs, only ``streamer_map_deadline`` hits ``cg_map_deadline``. I
 Protocol models and formal
 --------------------------
 
-``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the SymbiYosys proofs of the state streamer, its failed-write map and the time base, at small sizes set by parameters of the same RTL. The streamer's order, outstanding bounds and counted misses, and the failed-write map's queue bound and its answers, are proved without a depth bound by k-induction. So are the time base's properties, under one assumption that the design document states (four values of the addend's fraction). Exactly-once service and the time base with every fraction are bounded, with each depth stated. A task that fails, stays undecided, times out or leaves no result fails the target. The script can list a task as a known issue, whose counterexample is then reported as XFAIL, and no task is listed. Every proved property also runs in simulation as a concurrent assertion, in the streamer's and the map's RTL and, for the time base, in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. The streamer model section of the design document gives the sizes, properties, engines, depths, results and times.
+``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the SymbiYosys proofs of the state streamer, its failed-write map and the time base, at small sizes set by parameters of the same RTL. The streamer's order, outstanding bounds and counted misses, and the failed-write map's queue bound and its answers, are proved without a depth bound by k-induction. So are exactly-once service for the two pulses of its harness and, under one assumption that the design document states (four values of the addend's fraction), the time base's properties. The time base with every fraction is bounded, at a stated depth. A task that fails, stays undecided, times out or leaves no result fails the target. The script can list a task as a known issue, whose counterexample is then reported as XFAIL, and no task is listed. Every proved property except the deadlines of the exactly-once witness, which belong to the small configuration, also runs in simulation as a concurrent assertion, in the streamer's and the map's RTL and, for the time base, in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. The streamer model section of the design document gives the sizes, properties, engines, depths, results and times.
 
-The streamer is proved to read and write every record exactly once under the bounds for exactly-once service in the state streamer section of the interface specification, at its small configuration and to depth 312, which covers a reinitialized pulse and the pulse after it, each of two bursts. This proof is bounded, and ``make formal`` runs it with a limit of 2,400 s, together with a check that its depth reaches every response and write and a check that its properties fail below the period bound. That no record is read or written twice, that reads and writes keep their order, and that every record not read or not written is counted, are proved at every depth on a free memory side. In simulation the same property is checked by ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds. It watches the memory side and checks only while every bound has held since reset and ENABLE has stayed high, so at the end of each run it prints whether the bounds were kept and how many responses it checked. A run that breaks a bound on purpose is checked only up to that point.
+The streamer is proved to read and write every record exactly once under the bounds for exactly-once service in the state streamer section of the interface specification, at its small configuration, for a reinitialized pulse and the pulse after it, each of two bursts, and the read-ahead into a third. ``make formal`` proves it twice. ``once`` is bounded at depth 312 and has a limit of 2,400 s, and it comes with a check that its depth reaches every response and write and a check that its properties fail below the period bound. ``once_induct`` proves the same properties and the RTL's own assertions at every depth by k-induction. It asserts invariants that tie every write's and read's progress to the time since reset, and it counts the reads and writes of one burst that the solver chooses, which is read and written at most once and, where its pulse calls for it, by a deadline. Its assumptions are those of ``once``. Its harness stops after two pulses, so it does not cover a longer run of pulses. That no record is read or written twice, that reads and writes keep their order, and that every record not read or not written is counted, are proved at every depth on a free memory side. In simulation the same property is checked by ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds. It watches the memory side and checks only while every bound has held since reset and ENABLE has stayed high, so at the end of each run it prints whether the bounds were kept and how many responses it checked. A run that breaks a bound on purpose is checked only up to that point.
 
 .. list-table::
    :header-rows: 1

@@ -95,7 +95,7 @@ Formal proofs of the RTL
 
 ``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480), or after ``FORMAL_TIMEOUT_LONG`` seconds (900) for ``order`` and ``FORMAL_TIMEOUT_ONCE`` seconds (1,200) for ``once``, which take longer. CI gives the whole target about 15 minutes. It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script, and none is listed now. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
 
-The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness (the exactly-once tasks are the exception, see below). The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only. The time base's script reads the RTL without ``FORMAL``, because several of the time base's assertions are sequences, so its harness states the invariants that its proof needs itself.
+The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness (the bounded exactly-once tasks are the exception, see below). The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only. The time base's script reads the RTL without ``FORMAL``, because several of the time base's assertions are sequences, so its harness states the invariants that its proof needs itself.
 
 Harnesses
 ~~~~~~~~~
@@ -147,7 +147,31 @@ The harness checks these properties:
 - Read n is raised for burst n mod 2 of pulse n/2 + 1, and only after write n has its B response. Reads are therefore issued once per burst, in order, each after the previous pulse's write of its burst.
 - Write n is raised for burst n mod 2 of pulse n/2, only after its last record, and the last W beat of every burst is accepted within 40 cycles of its last record. With no drop, each burst is written exactly once.
 
-The read data of the four small RAMs is left free in every cycle in this harness (a ``cutpoint`` command in the script). It only decides between HIT and STALE, which no property here tells apart, so the proof covers every memory content, and the RAM words stay out of each step. The script reads the RTL without ``FORMAL``, so the RTL's own assertions are not part of these tasks. With them, the bounded run reached only step 175 of 312 in 12 minutes (abc bmc3) or step 118 in 6 minutes (smtbmc), so they are left to ``order``, which proves them at every depth with three-burst pulses and a free memory side. The same exactly-once property runs in simulation as ``a_once_read``, ``a_once_no_late`` and ``a_once_no_drop`` in ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds of the interface specification. The module also watches the memory side, checks only while every bound has held since reset, ``enable_i`` has stayed high and a reinitialized pulse has started, and prints at the end of a run whether the bounds were kept and how many responses it checked.
+The read data of the four small RAMs is left free in every cycle in this harness (a ``cutpoint`` command in the script). It only decides between HIT and STALE, which no property here tells apart, so the proof covers every memory content, and the RAM words stay out of each step. The bounded tasks read the RTL without ``FORMAL``, so the RTL's own assertions are not part of them. With them, the bounded run reached only step 175 of 312 in 12 minutes (abc bmc3) or step 118 in 6 minutes (smtbmc), so the bounded run leaves them to ``once_induct`` below. The same exactly-once property runs in simulation as ``a_once_read``, ``a_once_no_late`` and ``a_once_no_drop`` in ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds of the interface specification. The module also watches the memory side, checks only while every bound has held since reset, ``enable_i`` has stayed high and a reinitialized pulse has started, and prints at the end of a run whether the bounds were kept and how many responses it checked.
+
+``once_induct`` proves the exactly-once properties of this harness at every depth by k-induction (smtbmc with yices, induction length 16). It reads the RTL with ``FORMAL`` defined, so the RTL's own assertions are proved in this environment too, and defines ``ONCE_INDUCT``, which adds the harness's invariants and a witness. Every invariant is an assertion, none is assumed, and the environment keeps the assumptions of ``once`` unchanged. The invariants of ``order`` could not be assumed here, because ``order`` proves them in a different environment (96-bin pulses with free gaps, resets, drains and a ring that follows the pulse being asked for, on a memory side without the exactly-once bounds). They are stated again for this stimulus and asserted:
+
+===================  ======================================================================================
+Group                Invariants
+===================  ======================================================================================
+Stimulus             Pulse and position as a function of the time since reset, the gauge delay line, the
+                     write side's input register and last record
+Write side           The collect pointer, the last attempt and the attempt queue, each attempt n holding
+                     burst n mod 2 of pulse n/2, the buffer addresses, the AW register, no drop
+Subordinate          The counts of requests and responses against the queue pointers, as in ``order``, and
+                     every wait and age within its bound
+Read side            The read side's pulse, read pointer and last read, as in ``order``, the slot table
+                     and slot pointers, the AR register, and the use pointer as a function of time
+Deadlines            For burst n with its last record in cycle C(n): AW accepted by C(n) + 6, W beat j by
+                     C(n) + 10 + 2j, B by C(n) + 46, read n accepted by C(n) + 60 and its R beat j by
+                     S(n) + 10 + 2j, where S(n) is that deadline or 39 cycles after S(n - 1), whichever is
+                     later, and the read's age at least the time since S(n)
+Failed-write map     At most one queued update, and the map busy only within 5 cycles of a B response
+===================  ======================================================================================
+
+The deadlines are what the earlier k-induction run lacked. With each attempt's B response due a fixed time after its last record, a write backlog cannot build up, and with each read's data due a fixed time after the read's deadline, no bin is late. Each deadline carries a few cycles of margin, and the proof checks all of them.
+
+The witness is a pulse and burst that the solver chooses in the first cycle and holds, with counts of the reads and of the AWs issued for it. It must be read at most once and written at most once, and it must be read by its read deadline if its pulse is not reinitialized (pulse 1 and the read-ahead into pulse 2) and written by C(n) + 40 if its pulse is 0 or 1. In simulation, no burst read or written twice is checked by ``a_read_order``, ``a_read_next`` and ``a_write_order`` and, for writes, ``a_write_accounted``, and every burst read and written by ``a_once_read`` and ``a_once_no_drop``. The witness deadlines are those of the small configuration and have no simulation counterpart.
 
 The map harness (``fail_map.sby``) is described in the failed-write map part of the state streamer design.
 
@@ -175,7 +199,7 @@ The same properties run in simulation as ``a_tb_ns_range``, ``a_tb_forward``, ``
 Results
 ~~~~~~~
 
-The streamer rows below are from runs of ``bash dv/formal/run.sh`` with only those tasks and ``FORMAL_JOBS=2`` on a shared 8-core machine, beside other proofs (load average 5 to 20). The last of them, with ``once``, ``once_tight`` and ``reach_once``, took 527 s of wall time. The map rows are from a run of those tasks alone with ``FORMAL_JOBS=3``, at a load average of about 15. The time base rows are from runs of its six tasks with the same script, up to three at a time, at a load average of 8 to 9. With the tasks spread over 8 free cores the wall time of ``make formal`` is set by the longest task, ``once``.
+The streamer rows below are from runs of ``bash dv/formal/run.sh`` with only those tasks and ``FORMAL_JOBS=2`` on a shared 8-core machine, beside other proofs (load average 5 to 20). The last of them, with ``once``, ``once_tight`` and ``reach_once``, took 527 s of wall time. The map rows are from a run of those tasks alone with ``FORMAL_JOBS=3``, at a load average of about 15. The time base rows are from runs of its six tasks with the same script, up to three at a time, at a load average of 8 to 9. ``once_induct`` was run beside ``once`` at a load average of 12 to 15, and took 55 s to 121 s in four runs. With the tasks spread over 8 free cores the wall time of ``make formal`` is set by the longest task, ``once``.
 
 ========================  ===========================  ==========  ==================================  ==========
 Task                      Engine                       Depth       Result                              Time
@@ -187,6 +211,7 @@ Task                      Engine                       Depth       Result       
 ``once``                  abc bmc3                     312         pass                                511 s
 ``reach_once``            abc bmc3                     312         fails at step 292 as intended       172 s
 ``once_tight``            abc bmc3                     160         fails at step 123 as intended       16 s
+``once_induct``           smtbmc yices, k-induction    unbounded   pass                                80 s
 ``map_bit``               smtbmc yices, k-induction    unbounded   pass                                13 s
 ``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
 ``reach_set``             abc bmc3                     20          fails as intended                   2 s
@@ -201,7 +226,7 @@ Task                      Engine                       Depth       Result       
 
 The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read, the first accepted write and a dropped attempt in the streamer harness, a lookup of a set bit and a low BREADY in the map, and under the assumptions of ``time_base_prove`` a backward step (step 70), a nanosecond rollover (step 71) and a written addend reaching the counter (step 11) in the time base. The time base reach tasks leave out the other properties. ``once_tight`` runs the exactly-once harness with a period of 112 cycles, below the bound of 123, and fails at step 123, where the first bin of the second pulse is answered LATE. It shows that the exactly-once properties can fail and that the period bound is needed.
 
-The unbounded attempt at the exactly-once proof is run only by name, because it does not finish within the time limit of a task:
+The earlier unbounded attempt at the exactly-once proof, by abc pdr without the invariants of ``once_induct``, is run only by name, because it does not finish within the time limit of a task:
 
 =================  ===========  =========  ===============================================  ==========
 Task               Engine       Depth      Result                                           Time
@@ -209,7 +234,7 @@ Task               Engine       Depth      Result                               
 ``once_prove``     abc pdr      unbounded  undecided, stopped at frame 81 by a 600 s limit  600 s
 =================  ===========  =========  ===============================================  ==========
 
-Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response, after 129 s. ``once`` took from 511 s to 819 s with one or two other tasks beside it at a load average of 5 to 20, so its limit is 2,400 s. The time also depends on the order in which Yosys takes the harness's registers. A move of shared harness logic into another module, which left the netlist the same in size, made ``once`` run past 1,200 s in one try and past 3,000 s in another, so that move was not made. The time of ``once_prove`` was taken with one other task beside it, when the small RAMs still started at zero instead of having free read data. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
+Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response, after 129 s. With the same copy ``once_induct`` is not proved: its induction step fails on the invariant of the use pointer after 102 s. That is the expected result for a faulty design, but not a counterexample, because its base case reaches only 16 steps. ``once`` took from 427 s to 819 s with one or two other tasks beside it at a load average of 5 to 20, so its limit is 2,400 s. The time also depends on the order in which Yosys takes the harness's registers. A move of shared harness logic into another module, which left the netlist the same in size, made ``once`` run past 1,200 s in one try and past 3,000 s in another, so that move was not made. The time of ``once_prove`` was taken with one other task beside it, when the small RAMs still started at zero instead of having free read data. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
 
 The short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) is run only by name as well. In a run of ``make formal FORMAL_TASKS=map`` beside one other proof, at a load average of about 11, abc bmc3 reached step 105 of 112 and was stopped undecided by the 480 s limit of a task.
 
@@ -218,6 +243,6 @@ What the proofs leave out
 
 The ``order`` proof holds at every depth, but only within its environment: the small configuration, one window of 96 bins at one state base, a gauge delay of 4 cycles, one request every two cycles, and ENABLE that rises again only through a reset, so a drain followed by a new enable without a reset is not covered. The harness launches at most 16,384 pulses after each reset, which keeps the 16-bit sequence numbers from wrapping. The streamer compares sequence numbers modulo 2^16 (the read interlock takes the sign of their difference), so a write whose B response is held back for 32,768 pulses or more would be taken for a newer one, and the order assertions, which compare sequence numbers for equality, would misjudge a stall of exactly 65,536 pulses. Such stalls are far outside the bounds of the interface specification and are not covered. The proof checks that every response is counted under its status, but not which status is right. The short-pulse harness, which checks every response status, the read-after-write interlock and the map bit over four pulses, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
 
-The exactly-once proof is bounded at depth 312 and covers a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. A longer run of pulses, pulses of more than two bursts and a reset in mid-pulse are not part of it, and a drain or a dropped attempt lies outside the conditions of exactly-once service. It does not include the RTL's own assertions, which ``order`` proves at every depth with three-burst pulses and a free memory side. An unbounded proof of exactly-once was not reached. Besides the ``once_prove`` run above, a k-induction run of the exactly-once properties on the streamer harness, with its invariants, three-burst pulses every 200 cycles, no drain or reset, and the bounds of the small configuration, failed at induction length 24 after about 8 minutes. Its counterexample starts in the middle of a pulse with two complete bursts waiting in the write buffer and two writes waiting for their B, a backlog that the bounds never let build up, and the next attempt is dropped. Closing it needs invariants that tie the age of each queued attempt and each outstanding read to the position in the pulse. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
+The exactly-once proofs cover a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. ``once`` is bounded at depth 312. ``once_induct`` holds at every depth, but its stimulus ends after the two pulses, so beyond depth 312 it adds the last read of the read-ahead and the cycles after it, in which the streamer must stay quiet. It also proves the RTL's own assertions in this environment, which ``once`` leaves out. Its deadlines are tied to the time since reset, so it says nothing about a longer run of pulses. A longer run of pulses, pulses of more than two bursts and a reset in mid-pulse are not part of either proof, and a drain or a dropped attempt lies outside the conditions of exactly-once service. A k-induction run of the exactly-once properties on the streamer harness, with its invariants, three-burst pulses every 200 cycles, no drain or reset, and the bounds of the small configuration, failed at induction length 24 after about 8 minutes. Its counterexample starts in the middle of a pulse with two complete bursts waiting in the write buffer and two writes waiting for their B, a backlog that the bounds never let build up, and the next attempt is dropped. For an endless run of pulses the deadlines of ``once_induct`` would have to follow the position in the pulse instead of the time since reset. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
 
 The time base is proved only for four values of the addend's fraction. The time base's own RTL assertions (among them ``a_addend_held`` and ``a_retry_once``) are not part of its proofs, whose models hold only the harness's assertions, and run only in simulation. Before the fourth property was added, k-induction with every fraction free gave no result in 10 to 13 minutes at depths 8 and 10 with yices and at depth 8 with bitwuzla, and with the top four bits and bit 0 of the fraction free it gave none in about 9 minutes. With every fraction free and the product of count and addend replaced by one invariant for each count value, ``time_base_prove`` gave no result in 11 minutes. Before the restart was added, a bounded run with every fraction free found the counterexample of ``time_base`` at step 70 in 179 s, and no bounded run with every fraction free has been made since. The reference phase, the output PPS and the scheduler's ARMED rule are not part of the harness, and reset is applied only at the start. The failed-write map's queue bound and its watched bit are proved without a depth bound.

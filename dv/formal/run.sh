@@ -35,6 +35,7 @@ declare -A file_of=(
   [reach_once]=streamer_once.sby
   [once_tight]=streamer_once.sby
   [once_prove]=streamer_once.sby
+  [once_induct]=streamer_once.sby
   [map]=streamer_map.sby
   [reach_hit]=streamer_map.sby
   [reach_map_stale]=streamer_map.sby
@@ -55,7 +56,8 @@ declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proof once_prove and the
 # short-pulse streamer harness, which do not finish within the limit. The longest go first.
 order=(once order reach_once time_base_prove time_base_exact sanity_writes time_base reach_rollover
-  reach_step_back once_tight sanity_reads reach_drop map_bit reach_addend map_queue reach_set reach_full)
+  once_induct reach_step_back once_tight sanity_reads reach_drop map_bit reach_addend map_queue reach_set
+  reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else
