@@ -93,7 +93,7 @@ The models do not contain record data, addresses or the state base, so a change 
 Formal proofs of the RTL
 ------------------------
 
-``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480), or after ``FORMAL_TIMEOUT_LONG`` seconds (900) for ``order`` and ``FORMAL_TIMEOUT_ONCE`` seconds (1,200) for ``once``, which take longer. CI gives the whole target about 15 minutes. It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script, and none is listed now. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
+``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480), or after ``FORMAL_TIMEOUT_LONG`` seconds (900) for ``order`` and ``FORMAL_TIMEOUT_ONCE`` seconds (2,400) for ``once``, which take longer. CI gives the whole target about 15 minutes. It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script, and none is listed now. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
 
 The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness (the bounded exactly-once tasks are the exception, see below). The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only. The time base's script reads the RTL without ``FORMAL``, because several of the time base's assertions are sequences, so its harness states the invariants that its proof needs itself.
 
