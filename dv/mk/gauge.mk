@@ -13,11 +13,11 @@ $(call test_run,hostbp,gauge,+seed=24 +test=hostbp +max_cycles=300000)
 # test budget. The listed runs take 2,000 quiet pulses, and the _long runs take the full 10^4 and are
 # run by name only (make run-dr8_k10_long), with a wall-clock limit of 90 minutes.
 $(call test_run,dr8_k10,gauge,+seed=25 +test=dr8 +hp_k=10 +pulses=2000 +max_cycles=12000000)
-dr8_k10_TIMEOUT := 4800
+dr8_k10_TIMEOUT := 3000
 dr8_k10_POST := python3 dv/scripts/check_highpass.py $$dir/$$name
 
 $(call test_run,dr8_k16,gauge,+seed=26 +test=dr8 +hp_k=16 +pulses=2000 +max_cycles=12000000)
-dr8_k16_TIMEOUT := 4800
+dr8_k16_TIMEOUT := 3000
 dr8_k16_POST := python3 dv/scripts/check_highpass.py $$dir/$$name
 
 $(call named_run,dr8_k10_long,gauge,+seed=25 +test=dr8 +hp_k=10 +pulses=10000 +max_cycles=56000000)

@@ -53,7 +53,6 @@ $(call test_run,servo_top_whole_second,top,+seed=57 +test=servo_lock +whole_step
 $(call test_run,servo_top_irq,top,+seed=56 +test=servo_irq +ref_interval=100000 +max_cycles=8000000)
 
 $(call test_run,servo_top_lock,top,+seed=52 +test=servo_lock +ref_interval=1000000 +max_cycles=18000000)
-servo_top_lock_TIMEOUT := 3000
 
 # DAC words behind a busy frame: frames of 12,800 cycles against a 10 us interval
 $(call test_run,servo_dac_busy,servo,+test=dac_busy +seed=61 +ref_interval=10000 +dac_div=255 +max_cycles=400000)

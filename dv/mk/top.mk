@@ -28,15 +28,14 @@ $(call test_run,top_hostbp_select,top,+seed=19 +test=hostbp_select +max_cycles=4
 $(call test_run,top_reset_early_access,top,+seed=20 +test=reset_early_access +max_cycles=100000)
 
 # Servo lock through the closed-loop plant at 1 ms with traces flowing, from both ends of the offset range,
-# and the time error over the 20 intervals after lock (about 1.7e7 cycles each, the longest runs of make test).
-# The compressor's engines run in gate mode too, which makes each of them about an hour with coverage.
+# and the time error over the 20 intervals after lock (about 1.7e7 cycles each, the longest runs of make test)
 $(call test_run,top_servo_lock_max,top,+seed=61 +test=servo_lock +offset=max +window=20 +ref_interval=1000000 \
 	+max_cycles=30000000)
-top_servo_lock_max_TIMEOUT := 7200
+top_servo_lock_max_TIMEOUT := 3600
 
 $(call test_run,top_servo_lock_min,top,+seed=62 +test=servo_lock +offset=min +window=20 +ref_interval=1000000 \
 	+max_cycles=30000000)
-top_servo_lock_min_TIMEOUT := 7200
+top_servo_lock_min_TIMEOUT := 3600
 
 # The same over 200 intervals (about 1.1e8 cycles each, over an hour): run by name, not part of make test
 $(call named_run,top_servo_lock_max_long,top,+seed=63 +test=servo_lock +offset=max +window=200 +ref_interval=1000000 \
