@@ -420,7 +420,7 @@ Of the streamer runs, only ``streamer_map_deadline`` hits ``cg_map_deadline``. I
 Protocol models and formal
 --------------------------
 
-``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the SymbiYosys proofs of the state streamer, its failed-write map and the time base, at small sizes set by parameters of the same RTL. The streamer's order, outstanding bounds and counted misses, and the failed-write map's queue bound and its answers, are proved without a depth bound by k-induction. So are the time base's properties, under one assumption that the design document states (four values of the addend's fraction). Exactly-once service and the time base with every fraction are bounded, with each depth stated. A task that fails, stays undecided, times out or leaves no result fails the target. The script can list a task as a known issue, whose counterexample is then reported as XFAIL, and no task is listed. Every proved property also runs in simulation as a concurrent assertion, in the streamer's and the map's RTL and, for the time base, in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. The streamer model section of the design document gives the sizes, properties, engines, depths, results and times.
+``make model`` runs the two Murphi models of the streamer protocol (it needs the Debian package rumur and is not part of continuous integration). ``make formal`` runs the SymbiYosys proofs of the state streamer, its failed-write map, the time base and the pulse compressor, at small sizes set by parameters of the same RTL. The streamer's order, outstanding bounds and counted misses, and the failed-write map's queue bound and its answers, are proved without a depth bound by k-induction. So are the time base's properties, under one assumption that the design document states (four values of the addend's fraction). Exactly-once service and the time base with every fraction are bounded, with each depth stated. A task that fails, stays undecided, times out or leaves no result fails the target. The script can list a task as a known issue, whose counterexample is then reported as XFAIL, and no task is listed. Every proved property also runs in simulation as a concurrent assertion, in the streamer's and the map's RTL and, for the time base, in ``dv/sva/jd_time_base_sva.sv``, which the servo, timing and top-level benches bind to ``jd_time_base``. The streamer model section of the design document gives the sizes, properties, engines, depths, results and times.
 
 The streamer is proved to read and write every record exactly once under the bounds for exactly-once service in the state streamer section of the interface specification, at its small configuration and to depth 312, which covers a reinitialized pulse and the pulse after it, each of two bursts. This proof is bounded, and ``make formal`` runs it with a limit of 2,400 s, together with a check that its depth reaches every response and write and a check that its properties fail below the period bound. That no record is read or written twice, that reads and writes keep their order, and that every record not read or not written is counted, are proved at every depth on a free memory side. In simulation the same property is checked by ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds. It watches the memory side and checks only while every bound has held since reset and ENABLE has stayed high, so at the end of each run it prints whether the bounds were kept and how many responses it checked. A run that breaks a bound on purpose is checked only up to that point.
 
@@ -454,6 +454,55 @@ The streamer is proved to read and write every record exactly once under the bou
      - up to the break
 
 With a deliberate fault in a copy of the RTL outside the repository, the module fails ``streamer_order``: ``a_once_no_drop`` when the write buffer takes a burst only while it is empty, and ``a_once_no_late`` when the read side frees a prefetch slot one request early.
+
+The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COMP_LENGTH`` selects in the same RTL, with the capture's window rule and the register ranges as the constraints on its input. The Formal proofs section of the pulse compressor design gives the harness, the assumptions and the constants at each length. All three proofs are bounded, because abc bmc3 slows to tens of seconds per step from the first output read on, and the k-induction attempt with invariants (``pc_latency_prove``, run only by name) gave no answer. The same properties run in simulation in the unit's own assertions (``pair_age_a``, ``latency_exact_a``, ``no_overflow_a``, ``no_underflow_a``, ``start_never_missed_a``) and in ``dv/sva/jd_pc_sva.sv``, which ``tb_compress`` and ``tb_top`` bind to ``jd_pulse_compress``. With a deliberate fault in a copy of the RTL outside the repository, in which the sequencer ends every pulse one bin early, ``compress_impulse`` stops on ``a_pc_bin_leaves``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 14 34 20
+
+   * - Task
+     - Points
+     - Depth
+     - Result
+     - Time
+   * - ``pc_latency``
+     - 16
+     - 108
+     - pass
+     - 273 s
+   * - ``pc_queue``
+     - 64
+     - 260
+     - pass
+     - 207 s
+   * - ``pc_buffer``
+     - 16
+     - 130
+     - pass
+     - 393 s
+   * - ``reach_pc_output``
+     - 16
+     - 200
+     - fails at step 97 as intended
+     - 20 s
+   * - ``reach_pc_queue``
+     - 64
+     - 250
+     - fails at step 196 as intended
+     - 66 s
+   * - ``reach_pc_pair``
+     - 16
+     - 140
+     - fails at step 93 as intended
+     - 18 s
+   * - ``pc_latency_prove`` (by name)
+     - 64
+     - unbounded
+     - undecided, base case passed, induction step stopped by the 480 s limit (abc pdr on the same harness reached frame 21 in about a minute without closing and was stopped by hand)
+     - 480 s
+
+The ``reach`` tasks hold a deliberately false assertion each, which shows that the depth of its proof reaches the case: the last bin of a pulse leaving (step 97, within the 108 steps of ``pc_latency``), three pulses in the event queue (step 196, within the 260 steps of ``pc_queue``) and a read of the watched pair after its write (step 93, within the 130 steps of ``pc_buffer``). Every time was taken with one other proof or one simulation beside it. ``pc_buffer`` and ``pc_latency`` have a limit of 900 s, and at depth 112 ``pc_latency`` had not finished when a limit of 480 s stopped it.
 
 Mutants
 -------

@@ -185,7 +185,7 @@ module jd_pc_blocks
         active_q <= 1'b1;
         elem_q <= '0;
         block_q <= '0;
-        last_block_q <= BlockWidth'((pending_length_q - 1'b1) >> 9);
+        last_block_q <= BlockWidth'((pending_length_q - 1'b1) >> HopWidth);
         last_bin_q <= pending_length_q + len_t'(pending_bins_q) - len_t'(2);
         cfg_q <= pending_cfg_q;
       end else if (active_q) begin
@@ -201,8 +201,8 @@ module jd_pc_blocks
   end
 
   // Read one word for every fourth element, and zero the elements past the look-ahead
-  assign elem_bin = {block_q, 9'b0} + len_t'(elem_q);
-  assign read_addr = cfg_q.base + {block_q[0], 9'b0} + in_addr_t'(elem_q);
+  assign elem_bin = {block_q, HopWidth'(0)} + len_t'(elem_q);
+  assign read_addr = cfg_q.base + {block_q[0], HopWidth'(0)} + in_addr_t'(elem_q);
   assign read = active_q && (read_addr[LaneBits-1:0] == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

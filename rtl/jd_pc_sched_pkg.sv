@@ -11,18 +11,19 @@ package jd_pc_sched_pkg;
   // Input blocks, four bins per word of one 256x256 macro
   localparam int unsigned InLanes = 4;
   localparam int unsigned InLaneBits = 64;
-  localparam int unsigned InWords = 256;
-  localparam int unsigned InAddrWidth = 10;
+  localparam int unsigned InWords = CompLength / InLanes;
+  localparam int unsigned InAddrWidth = $clog2(CompLength);
   localparam int unsigned InWordWidth = InAddrWidth - 2;
 
   // Output buffer, two bins per word of one 256x128 macro
-  localparam int unsigned OutWords = 256;
+  localparam int unsigned OutWords = CompHop / 2;
   localparam int unsigned OutWordBits = 128;
-  localparam int unsigned OutAddrWidth = 8;
+  localparam int unsigned OutAddrWidth = $clog2(OutWords);
 
   // Block element index and block count
-  localparam int unsigned ElemWidth = 10;
-  localparam int unsigned BlockWidth = LenWidth - 9;
+  localparam int unsigned ElemWidth = $clog2(CompLength);
+  localparam int unsigned HopWidth = $clog2(CompHop);
+  localparam int unsigned BlockWidth = LenWidth - HopWidth;
 
   // Pipeline depths in cycles
   localparam int unsigned FeedLatency = 3;
@@ -46,8 +47,13 @@ package jd_pc_sched_pkg;
   localparam int unsigned OutWrite0 = FeedStart + FeedLatency + jd_pc_pkg::FwdLatency +
       SpecLatency + jd_pc_pkg::InvLatency + RoundLatency + ParityStage + 1;
 
+  // Latency from a bin's input to its output. A shorter transform, which only the formal proofs
+  // build, reads its first pair in the cycle after the write.
+  localparam int unsigned UnitLatency = (CompLength == 1024) ? CompLatency :
+      OutWrite0 + 1 + OutputLead;
+
   // Cycle, after bin 0 arrives, of the first read of the output buffer and of the flag ring
-  localparam int unsigned ReadStart = CompLatency - OutputLead;
+  localparam int unsigned ReadStart = UnitLatency - OutputLead;
 
   // Per-block settings that travel with the block through the forward engine
   typedef struct packed {

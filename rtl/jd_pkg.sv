@@ -63,9 +63,14 @@ package jd_pkg;
   localparam int unsigned ChirpNcoLag = 20;
   localparam logic signed [31:0] MaxSweepOffset = 32'sh1800_0000;
 
-  // Pulse compression
+  // Pulse compression. The formal proofs build a shorter transform with JD_COMP_LENGTH, and
+  // every other build keeps 1,024 points.
+`ifdef JD_COMP_LENGTH
+  localparam int unsigned CompLength = `JD_COMP_LENGTH;
+`else
   localparam int unsigned CompLength = 1024;
-  localparam int unsigned CompHop = 512;
+`endif
+  localparam int unsigned CompHop = CompLength / 2;
   localparam int unsigned CompBinsWidth = 10;
   localparam int unsigned MinCompBins = 16;
   localparam int unsigned MaxCompBins = 512;

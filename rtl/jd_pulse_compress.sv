@@ -380,7 +380,7 @@ module jd_pulse_compress (
   `JD_PC_ASSERT(output_has_pulse_a, (chirp && pc.hdr.valid) |-> out_starts.size() != 0)
   `JD_PC_ASSERT(
       latency_exact_a,
-      (chirp && pc.hdr.valid && out_starts.size() != 0) |-> sim_cycle == out_starts[0] + 2 * int'(pc.hdr.bin) + CompLatency)
+      (chirp && pc.hdr.valid && out_starts.size() != 0) |-> sim_cycle == out_starts[0] + 2 * int'(pc.hdr.bin) + UnitLatency)
 `endif
 
 endmodule

@@ -124,3 +124,33 @@ The unit checks these properties in every simulation that contains it, the compr
 * the shift stays in range and no scaled product or Z word leaves its width,
 * both channels' engines stay in lockstep,
 * in gate mode the outputs are the bypass values.
+
+``dv/sva/jd_pc_sva.sv``, which the compressor and top-level benches bind to ``jd_pulse_compress``, adds the converse of the latency check: every input bin up to W - 1 leaves D cycles later with its bin number, ring index, ``sop`` and ``eop``, and no bin leaves that did not arrive D cycles earlier, once the unit has been in chirp mode for D cycles since its reset.
+
+Formal proofs
+-------------
+
+``dv/formal/compress.sby`` proves the output buffer, the latency and the event queue with SymbiYosys on the RTL built at a shorter transform. Defining ``JD_COMP_LENGTH`` sets ``CompLength`` in ``jd_pkg``, and every memory shape, width and schedule constant of the unit follows from it and from the engines' latencies. Without the define the netlist is that of 1,024 points. The specification gives D only for 1,024 points, so ``jd_pc_sched_pkg`` places the first output read of a shorter transform in the cycle after the first pair is written (``UnitLatency``), which leaves the buffer no slack on the read side.
+
+=========  ====  =========  =======  ===============  ===========  ====
+Points     Hop   FeedStart  Forward  Inverse          First write  D
+=========  ====  =========  =======  ===============  ===========  ====
+1,024      512   1,028      1,054    1,063            3,161        3,328
+64         32    68         80       85               249          254
+16         8     20         25       28               89           94
+=========  ====  =========  =======  ===============  ===========  ====
+
+The harness (``jd_pc_formal``) drives the unit in chirp mode from its reset on, as the capture does. A pulse has W + C - 1 input bins, one every second cycle, with ``sop`` on bin 0, ``eop`` on the last look-ahead bin and the bin number modulo 2^17. Its bin 0 comes no earlier than 2·(W + C - 1 + hop) cycles after the previous pulse's bin 0, which is the window rule of the specification with the hop of the shorter transform. W is any length from 1 to 131,072, which includes the multiples of 32 that the registers allow, and C lies from 16 to the hop (16 at 16 points), as 512 is the hop at 1,024 points. Every ring entry holds the same W, C, set and shift, which the unit reads only in the cycle of bin 0. Samples, overrange and unsettled flags are free, and no H coefficient is written. The properties look only at headers, strobes and addresses, so Yosys drops every register outside their cone, among them the engines' data words and every memory. What is left are the engines' framing counters and the control of the block former, the H read, the output buffer, the event queue and the output stage, all exactly as in the RTL. The unit's own concurrent assertions are not read, because ``read_slang`` takes only immediate ones, and the harness states each property again.
+
+=====================  ======  =================================================================
+Task                   Points  Properties
+=====================  ======  =================================================================
+``pc_latency``         16      Every input bin up to W - 1 leaves exactly D cycles later with its bin number, ring index, ``sop`` and ``eop``, and no other bin leaves. A reference queue in the harness holds the pulses in flight.
+``pc_queue``           64      The event queue never overflows or underflows, every pulse starts when its entry is D - 5 cycles old, and the sequencer is idle when it starts one.
+``pc_buffer``          16      Every read of a watched buffer address, free but fixed for the trace, comes exactly as long after the last write of that address as the schedule gives (D - 4 - first write + 2·address), and no read meets a write. The block queue never overflows or underflows, a pulse arrives only while no other pulse waits for its feed, and a feed starts only when the previous one has ended.
+``pc_latency_prove``   64      The properties of ``pc_latency`` and ``pc_queue`` by k-induction, with invariants
+=====================  ======  =================================================================
+
+The three proofs are bounded, with the depths, results and times that the formal section of the verification chapter lists. abc bmc3 slows to tens of seconds per step from the first output read on, at either length, so the depths are short. At 16 points ``pc_buffer`` covers every read of a pulse of two blocks whose bin 0 arrives by step 11, with the second block writing over the pairs that the first has read, but no read of a second pulse. ``pc_latency`` covers the first six output bins of a pulse whose bin 0 arrives at the first step after reset, and that no bin leaves at any other time up to its depth. At 64 points up to three pulses wait in the event queue at once, as at 1,024 points, and ``pc_queue`` covers the queue up to the first start. At 16 points the queue never holds more than two.
+
+``pc_latency_prove`` holds the unbounded attempt and is run only by name. Its invariants tie the capture model's state to the age of the last bin 0, give the reference queue's ages, spacings and settings, and match the unit's cycle count, each event queue entry, the sequencer's bin and phase and every stage of the output pipeline to the pulse at the head of the reference queue. Its base case passes, but yices gave no answer to the induction step, and abc pdr on the same harness kept adding frames without closing. The output buffer's write times come from the engines' framing counters, for which no invariants were written.

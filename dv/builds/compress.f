@@ -22,6 +22,7 @@ rtl/jd_pc_flags.sv
 rtl/jd_pc_events.sv
 rtl/jd_pc_output.sv
 rtl/jd_pulse_compress.sv
+dv/sva/jd_pc_sva.sv
 +incdir+dv/env
 +incdir+dv/tb_compress
 dv/tb_compress/tb_compress_if.sv

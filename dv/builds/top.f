@@ -1,6 +1,7 @@
 -f rtl/jd_sim_models.f
 -f rtl/jd_top.f
 dv/sva/jd_time_base_sva.sv
+dv/sva/jd_pc_sva.sv
 +incdir+dv/harness
 +incdir+dv/env
 +incdir+dv/tb_top

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# SymbiYosys proofs of the state streamer, its failed-write map and the time base
+# SymbiYosys proofs of the state streamer, its failed-write map, the time base and the pulse compressor
 set -u
 out=${1:?usage: run.sh OUTPUT_DIR [TASK...]}
 shift
@@ -18,6 +18,8 @@ limit=${FORMAL_TIMEOUT:-480}
 declare -A limit_of=(
   [order]=${FORMAL_TIMEOUT_LONG:-900}
   [once]=${FORMAL_TIMEOUT_ONCE:-2400}
+  [pc_buffer]=${FORMAL_TIMEOUT_LONG:-900}
+  [pc_latency]=${FORMAL_TIMEOUT_LONG:-900}
 )
 
 if ! command -v sby > /dev/null; then
@@ -48,14 +50,23 @@ declare -A file_of=(
   [reach_step_back]=time_base.sby
   [reach_rollover]=time_base.sby
   [reach_addend]=time_base.sby
+  [pc_latency]=compress.sby
+  [pc_buffer]=compress.sby
+  [pc_queue]=compress.sby
+  [reach_pc_output]=compress.sby
+  [reach_pc_queue]=compress.sby
+  [reach_pc_pair]=compress.sby
+  [pc_latency_prove]=compress.sby
 )
 # Tasks that fail on a listed known issue: a counterexample is reported as XFAIL, and any other
 # outcome than a counterexample or a pass is still a failure
 declare -A known_issue=()
-# Leave out the tasks that are run only by name: the unbounded pdr proof once_prove and the
-# short-pulse streamer harness, which do not finish within the limit. The longest go first.
-order=(once order reach_once time_base_prove time_base_exact sanity_writes time_base reach_rollover
-  reach_step_back once_tight sanity_reads reach_drop map_bit reach_addend map_queue reach_set reach_full)
+# Leave out the tasks that are run only by name: the unbounded pdr proof once_prove, the
+# short-pulse streamer harness and the compressor's k-induction attempt pc_latency_prove, which do
+# not finish within the limit. The longest go first.
+order=(once order pc_buffer reach_once pc_latency pc_queue time_base_prove time_base_exact
+  sanity_writes time_base reach_rollover reach_pc_queue reach_step_back once_tight sanity_reads
+  reach_pc_output reach_pc_pair reach_drop map_bit reach_addend map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else
