@@ -1,5 +1,6 @@
 -f rtl/jd_sim_models.f
 -f rtl/jd_top.f
+dv/sva/jd_pc_sva.sv
 +incdir+dv/env
 +incdir+dv/tb_compress
 dv/tb_compress/tb_compress_if.sv
