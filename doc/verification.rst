@@ -478,16 +478,16 @@ The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COM
      - 16
      - 108
      - pass
-     - 273 s
+     - 273 to 495 s
    * - ``pc_queue``
      - 64
      - 260
      - pass
-     - 207 s
+     - 207 to 281 s
    * - ``pc_buffer``
      - 16
      - 130
-     - pass
+     - pass in 393 s beside one other job. Beside a layout, a synthesis and three other proofs it reached step 123 when the old limit of 900 s stopped it, so its limit is 1,800 s
      - 393 s
    * - ``reach_pc_output``
      - 16

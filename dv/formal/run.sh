@@ -18,9 +18,12 @@ limit=${FORMAL_TIMEOUT:-480}
 declare -A limit_of=(
   [order]=${FORMAL_TIMEOUT_LONG:-900}
   [once]=${FORMAL_TIMEOUT_ONCE:-2400}
-  [pc_buffer]=${FORMAL_TIMEOUT_LONG:-900}
+  [pc_buffer]=${FORMAL_TIMEOUT_PC_BUFFER:-1800}
   [pc_latency]=${FORMAL_TIMEOUT_LONG:-900}
 )
+# The compressor's buffer proof needs about 40 s a step near its depth of 130 beside other jobs, and
+# one run beside a layout, a synthesis and three other proofs reached step 123 after 885 s, so it
+# gets twice the long limit.
 
 if ! command -v sby > /dev/null; then
   echo "FAIL: sby not found"
