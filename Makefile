@@ -64,8 +64,8 @@ named_run = $(eval $(1)_BUILD := $(2))$(eval $(1)_ARGS := $(strip $(3)))
 test_run = $(eval RUNS += $(1))$(call named_run,$(1),$(2),$(3))
 include $(sort $(wildcard dv/mk/*.mk))
 
-# Lint every shipped build with Verilator and slang. The reduced layouts of syn/config.mk are
-# linted alone, where some package widths go unused.
+# Lint every shipped build with Verilator and slang. The reduced layouts of syn/config.mk and the
+# forward engine at 64 are linted alone, where some package widths go unused.
 lint:
 	@echo "== lint: verilator -Wall"
 	$(VERILATOR) --lint-only -Wall syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_top
@@ -76,9 +76,19 @@ lint:
 	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_dc_mf -G Taps=8
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_phase_demod -GStages=1
 	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_phase_demod -G Stages=1
-	@echo "== lint: reduced layout of the compressor's FFT engine"
+	@echo "== lint: reduced layouts of the compressor's FFT engines"
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_pc_fft -GLength=64
 	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_pc_fft -G Length=64
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_pc_fft -GLength=16
+	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_pc_fft -G Length=16
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_pc_fft \
+	  -GLength=16 -GInverse=1 -GInWidth=36 -GOutWidth=46 -GFracBits=12
+	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_pc_fft \
+	  -G Length=16 -G Inverse=1 -G InWidth=36 -G OutWidth=46 -G FracBits=12
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_pc_fft_rotate \
+	  -GLength=1024 -GPeriod=1024 -GInverse=1 -GInWidth=44 -GOutWidth=44 -GShift=22
+	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_pc_fft_rotate \
+	  -G Length=1024 -G Period=1024 -G Inverse=1 -G InWidth=44 -G OutWidth=44 -G Shift=22
 	@echo "== lint: clean"
 
 # Elaborate the whole design in Yosys

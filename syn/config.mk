@@ -14,6 +14,23 @@ export VERILOG_TOP_PARAMS = Stages 1
 else ifeq ($(DESIGN_NICKNAME),jd_pc_fft_64)
 export DESIGN_NAME = jd_pc_fft
 export VERILOG_TOP_PARAMS = Length 64
+else ifeq ($(DESIGN_NICKNAME),jd_pc_fft_16)
+export DESIGN_NAME = jd_pc_fft
+export VERILOG_TOP_PARAMS = Length 16
+else ifeq ($(DESIGN_NICKNAME),jd_pc_ifft_16)
+export DESIGN_NAME = jd_pc_fft
+export VERILOG_TOP_PARAMS = Length 16 Inverse 1 InWidth 36 OutWidth 46 FracBits 12
+else ifeq ($(DESIGN_NICKNAME),jd_pc_ifft_rotate)
+export DESIGN_NAME = jd_pc_fft_rotate
+export VERILOG_TOP_PARAMS = Length 1024 Period 1024 Inverse 1 InWidth 44 OutWidth 44 Shift 22
+
+# Synthesis of the compressor's inverse engine alone
+else ifeq ($(DESIGN_NICKNAME),jd_pc_ifft)
+export DESIGN_NAME = jd_pc_fft
+export VERILOG_TOP_PARAMS = Inverse 1 InWidth 36 OutWidth 46 FracBits 12
+else ifeq ($(DESIGN_NICKNAME),jd_pc_ifft_64)
+export DESIGN_NAME = jd_pc_fft
+export VERILOG_TOP_PARAMS = Length 64 Inverse 1 InWidth 36 OutWidth 46 FracBits 12
 endif
 export DESIGN_NAME ?= $(DESIGN_NICKNAME)
 

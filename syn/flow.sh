@@ -5,14 +5,15 @@ stage=${1:?usage: flow.sh synth|pnr [output folder]}
 out=$(realpath -m "${2:-build/syn}")
 units="jd_adc_capture jd_dc_mixer jd_dc_hb1 jd_dc_hb2 jd_dc_mf_8taps jd_phase_demod_1stage
   jd_state_streamer jd_gauge_filter jd_trace_packer jd_time_base jd_pps_servo jd_pulse_scheduler
-  jd_control jd_chirp_gen jd_pc_fft_64"
+  jd_control jd_chirp_gen jd_pc_fft_16 jd_pc_ifft_16 jd_pc_ifft_rotate jd_pc_blocks jd_pc_hmem
+  jd_pc_product jd_pc_outbuf jd_pc_flags jd_pc_events jd_pc_output"
 cores=${NUM_CORES:-4}
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
 export TMPDIR=/tmp
 
-# Synthesize the whole design, but lay out unit by unit. The downconverter is laid out as its
-# sub-units, and the reduced layouts are named in config.mk.
+# Synthesize the whole design, but lay out unit by unit. The downconverter and the pulse
+# compressor are laid out as their sub-units, and the reduced layouts are named in config.mk.
 case $stage in
   synth) targets="synth"; designs=${JD_DESIGN:-jd_top} ;;
   pnr) targets="synth floorplan place cts route finish"; designs=${JD_DESIGN:-$units} ;;
