@@ -1,7 +1,7 @@
 Synthesis and layout
 ====================
 
-The block is synthesized and laid out with the stock OpenROAD flow on the ASAP7 PDK at 533.33 MHz, a clock period of 1.875 ns. One flow configuration (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve the full design and every unit. Synthesis maps to the slow-corner cells, and every timing figure is taken at both the slow corner (WC) and the fast corner (BC). The full design is well over 40,000 cells, so it is synthesized and timed whole, and laid out unit by unit. The downconverter and the phase demodulator are each past 40,000 cells too, and they are laid out in reduced form (see Reduced layouts).
+The block is synthesized and laid out with the stock OpenROAD flow on the ASAP7 PDK at 533.33 MHz, a clock period of 1.875 ns. One flow configuration (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve the full design and every unit. Synthesis maps to the slow-corner cells, and every timing figure is taken at both the slow corner (WC) and the fast corner (BC). The full design is well over 40,000 cells, so it is synthesized and timed whole, and laid out unit by unit. The downconverter, the phase demodulator and the pulse compressor are each past 40,000 cells too, and they are laid out in reduced form (see Reduced layouts).
 
 Running the flow
 ----------------
@@ -74,7 +74,7 @@ Layout (``JD_DESIGN``)     Module          Parameters  Part of the unit
 ``jd_phase_demod_1stage``  jd_phase_demod  Stages = 1  Phase demodulator with 1 of its 8 CORDIC stages
 =========================  ==============  ==========  ===================================================
 
-``make pnr`` without ``JD_DESIGN`` runs these five in place of the two units, and ``make pnr-summary`` reports them under the same names. ``make lint`` also lints the two reduced configurations, each as the top module. Neither reduced configuration is part of a simulation.
+``make pnr`` without ``JD_DESIGN`` runs these five in place of the two units, and ``make pnr-summary`` reports them under the same names. ``make lint`` also lints the two reduced configurations, each as the top module. Neither reduced configuration is part of a simulation. The pulse compressor's layouts are listed in their own section below.
 
 Downconverter
 ~~~~~~~~~~~~~
@@ -97,6 +97,36 @@ The phase demodulator has one sub-module, its CORDIC (8,787 of the 41,920 cells 
 The eight CORDIC stages are copies of one stage that differ only in their shift amounts and angle constants, so the stage that remains has the same logic as each of them, apart from its constants. The side store parks the fields of each bin from the record meet to the fade decision, which takes 13 cycles plus two for each CORDIC stage, at up to one bin every other cycle. Its depth follows from the parameter: 16 entries at full size and 8 with one stage. The reduced layout keeps the store's word width, write decode and read multiplexer with half the entries. The multipliers, the normalization, the gain scaling, the threshold compare and the output stage are unchanged.
 
 With one stage the angle comes from two micro-rotations while the gain correction assumes sixteen, so the reduced demodulator's phase, magnitude and latency differ from the specification. It is for layout only.
+
+Pulse compressor
+~~~~~~~~~~~~~~~~
+
+The pulse compressor is laid out as its sub-modules, which ``make pnr`` runs after the other units. Each sub-module registers its outputs, so the port budgets hold at every boundary between them. The compressor's own logic in ``jd_pulse_compress`` (the enable, the cycle counter, the block settings queue and the gate-mode multiplexer) is small and is not laid out on its own.
+
+=========================  ================  ========================================  ==========================================
+Layout (``JD_DESIGN``)     Module            Parameters                                Part of the unit
+=========================  ================  ========================================  ==========================================
+``jd_pc_blocks``           jd_pc_blocks                                                Input staging, input memory and feed
+``jd_pc_hmem``             jd_pc_hmem                                                  The two H sets
+``jd_pc_product``          jd_pc_product                                               Spectral product of one channel
+``jd_pc_outbuf``           jd_pc_outbuf                                                Rounding and output buffer
+``jd_pc_flags``            jd_pc_flags                                                 Window flags and flag ring
+``jd_pc_events``           jd_pc_events                                                Pulse events, output sequencer, busy, idle
+``jd_pc_output``           jd_pc_output                                                Output register
+``jd_pc_fft_16``           jd_pc_fft         Length = 16                               Forward engine at 16 of its 1,024 points
+``jd_pc_ifft_16``          jd_pc_fft         Length = 16, Inverse = 1, InWidth = 36,   Inverse engine at 16 of its 1,024 points
+                                             OutWidth = 46, FracBits = 12
+``jd_pc_ifft_rotate``      jd_pc_fft_rotate  Length = Period = 1,024, Inverse = 1,     Last rotation of the inverse engine,
+                                             InWidth = OutWidth = 44, Shift = 22       full size
+=========================  ================  ========================================  ==========================================
+
+Three parts are past 40,000 cells on their own (see Synthesis of the compressor's modules below): the forward engine (107,228 cells at 1,024 points and 47,027 at 64), the inverse engine (156,478 at 1,024 and 84,969 at 64) and the spectral multiply ``jd_pc_spec`` (40,387). Each rotation holds four multipliers, of 2,200 to 3,400 cells each in the forward engine at 64 points and of 4,600 to 5,400 in the inverse engine at 1,024. An engine therefore stays under 40,000 cells only at 16 points, where it has one rotation.
+
+The engines at 16 points keep the stage and rotation modules of the full engines. ``jd_pc_ifft_16`` has the inverse engine's first butterfly, with its delay of 1 and its 37-bit add in one cycle, the split butterflies of delays 2, 4 and 8, a rotation of 38-bit parts and the flop delay lines. ``jd_pc_fft_16`` has the forward engine's first rotation, from 17 to 24 bits, and butterflies of 16 to 26 bits. At 16 points the word widths, twiddle periods and latency differ from the full engines, so the reduced engines are for layout only. Their delay lines are all in flops, so no layout of the compressor contains an FFT delay line in a RAM macro. The inverse engine's rotations grow with its words, and the last one, with 44-bit parts, the 36-bit high add and the twiddle table of period 1,024, is laid out alone at full size as ``jd_pc_ifft_rotate``. The forward engine's wider rotations, of 26 to 30 bits, are not laid out.
+
+``jd_pc_spec`` holds two copies of ``jd_pc_product``, one per channel, beside the H addressing, the X delay and the block settings (about 1,100 cells together). Only ``jd_pc_product`` is laid out, so those parts of ``jd_pc_spec`` are in no layout.
+
+``make lint`` lints the forward engine at 16 and 64 points, the inverse engine at 16 and the rotation, each as the top module. The forward and inverse engines at 64 and 1,024 points are simulated in the FFT testbench, while the configurations at 16 points and the rotation alone are not simulated.
 
 Results
 -------
@@ -214,6 +244,34 @@ jd_phase_demod (full size)    41,372   5,676                         626.7     6
 ============================  =======  ==========  ================  ========  =======  ========  =======  =============  ==========================================
 
 Every part meets both corners before placement, and each reduced layout has the same worst path as its full-size unit. In the matched filter that path has 236 ps more slack at 8 taps than at 32. The logic of the four-input add is the same in both. The difference most likely comes from synthesis, which maps the add to a shorter chain of cells (18 against 22) in the smaller module, so the reduced layout is optimistic on this path. The worst path of the second half-band filter starts at its ``x_i`` input, where the 562.5 ps input budget leaves the pre-add +188.9 ps. Inside the downconverter the same pre-add is fed from a register of the first half-band filter. The written constraints of each run (``1_synth.sdc``) give every input except ``clk_i`` and ``rst_ni`` and every output both a minimum and a maximum delay. This was read from the files once, and no make target checks it.
+
+Synthesis of the compressor's modules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row was measured with ``make synth JD_DESIGN=<run>`` on two threads (``NUM_CORES=2``), on the RTL of this release, and timed as the whole design above. The failing endpoints are given in parentheses. The last column names the start and end of the worst WC setup path, which is a port budget in every run but the rotation alone. The compressor's FFT engines and the spectral multiply were not synthesized before, so there is no earlier row to compare with.
+
+======================  =======  ==========  ===================  ========  =============  ==========  ==========================================
+Run (``JD_DESIGN``)     Cells    Area (µm²)  Macros               WC setup  WC reg to reg  BC hold     Worst WC setup path
+======================  =======  ==========  ===================  ========  =============  ==========  ==========================================
+jd_pc_ifft              156,478  32,192      4 fakeram7_256x256   643.3     942.4          -1.9 (712)  ``valid_i`` input to a delay-line address
+jd_pc_ifft_64           84,969   11,574                           719.8     797.6          36.3        ``valid_i`` input to a delay-line register
+jd_pc_ifft_16           36,359   4,870                            830.5     990.1          37.5        ``valid_i`` input to a butterfly's low add
+jd_pc_ifft_rotate       28,001   3,615                            941.0     941.0          36.8        Carry-save pair to the multiplier's low add
+jd_pc_fft_64            47,027   6,176                            620.9     1,015.9        36.7        ``valid_i`` input to a delay-line register
+jd_pc_fft_16            Not run
+jd_pc_spec              40,387   5,368                            527.4     1,020.2        38.4        ``first_i`` input to ``last_read_o`` output
+jd_pc_product           19,633   2,593                            722.4     1,050.5        48.9        ``coef_i`` input to a multiplier
+jd_pc_blocks            3,493    3,255       1 fakeram7_256x256   823.9     1,186.7        -1.9 (240)  ``slot_i`` input to the staging word
+jd_pc_hmem              365      6,764       2 fakeram7_2048x39   1,099.3   1,555.3        12.8        ``read_en_i`` input to an H macro
+jd_pc_outbuf            2,690    1,816       1 fakeram_256x128    950.4     1,437.1        -1.9 (122)  ``en_i`` input to the buffer macro
+jd_pc_flags             706      784         1 fakeram_256x64     928.3     1,408.9        -1.9 (64)   ``ring_idx_i`` input to a flag count
+jd_pc_events            1,697    229                              497.2     927.0          39.5        ``ring_idx_i`` input to ``busy_o`` output
+jd_pc_output            945      142                              1,112.1   1,571.2        39.5        ``en_i`` input to the output register
+======================  =======  ==========  ===================  ========  =============  ==========  ==========================================
+
+Cells include the macros, and areas include the macro area. No run fails setup at either corner, and no register-to-register path fails hold. Every failing endpoint, 1,138 in all, is a ``wd_in`` data pin of a fakeram macro at BC, driven straight from a register, as in the other units. They were listed from each synthesized database with the same corners and constraints and are left to the hold repair of the layout. In the inverse engine at 1,024 they are the 712 data bits of its four delay-line macros.
+
+The inverse engine at 1,024 holds the three carry-propagate adds of more than 32 bits that the FFT engine page names. None of them is on a path near the worst. The worst WC setup path that ends in a register of the first butterfly, which adds 37 bits in one cycle around its feedback register, has 1,108.8 ps of slack, and it starts at the engine's run counter, not at the add. The worst path through the 36-bit high add of the last rotation's multiplier has 1,002.3 ps. The worst register-to-register path of the engine, at 942.4 ps, is in the second stage of that multiplier, from the carry-save pair through the merge to the low 32-bit add. These per-path slacks were read from the synthesized database with the same corners and constraints, grouped by the module of each endpoint. ``jd_pc_spec`` and ``jd_pc_events`` have 15 and 2 paths from an input straight to an output, which meet both budgets. In the RTL these outputs are the H read strobe, set and address, the block pop and the last-read flags of ``jd_pc_spec``, and the bin-0 term of ``comp_busy_o`` in ``jd_pc_events``.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -350,6 +408,8 @@ Checks not run
 The following checks were not run, or did not complete, and none of them counts as passed.
 
 * The full-size matched filter and phase demodulator were not laid out. Their reduced layouts stand for them as the Reduced layouts section describes.
+* No layout of the pulse compressor was run. Its sub-modules and reduced layouts were synthesized only, and the engines at 16 points and the rotation alone were not simulated.
+* The whole design with the compressor has no synthesis result here, so the compressor's paths were timed only in the module runs above, each with port budgets at its boundary.
 * The whole design was not laid out, so the BC hold failures on the macro data pins after synthesis were not shown to be repaired in the full design.
 * The build folders of the layouts marked "not kept" in the layout table were not kept. Their rows were read from the reports of those runs, and ``make pnr-summary`` cannot print them again.
 * The gate-level tests run without timing, so they show the netlist's function only. No SDF annotation or timing simulation was run.
