@@ -120,7 +120,7 @@ Layout (``JD_DESIGN``)     Module            Parameters                         
                                              InWidth = OutWidth = 44, Shift = 22       full size
 =========================  ================  ========================================  ==========================================
 
-Three parts are past 40,000 cells on their own (see Synthesis of the compressor's modules below): the forward engine (107,228 cells at 1,024 points and 47,027 at 64), the inverse engine (156,478 at 1,024 and 84,969 at 64) and the spectral multiply ``jd_pc_spec`` (40,387). Each rotation holds four multipliers, of 2,200 to 3,400 cells each in the forward engine at 64 points and of 4,600 to 5,400 in the inverse engine at 1,024. An engine therefore stays under 40,000 cells only at 16 points, where it has one rotation.
+Three parts are past 40,000 cells on their own (see Synthesis of the compressor's modules below): the forward engine (118,953 cells at 1,024 points and 47,027 at 64), the inverse engine (156,478 at 1,024 and 84,969 at 64) and the spectral multiply ``jd_pc_spec`` (40,387). Each rotation holds four multipliers, of 2,200 to 3,400 cells each in the forward engine at 64 points and of 4,600 to 5,400 in the inverse engine at 1,024. An engine therefore stays under 40,000 cells only at 16 points, where it has one rotation.
 
 The engines at 16 points keep the stage and rotation modules of the full engines. ``jd_pc_ifft_16`` has the inverse engine's first butterfly, with its delay of 1 and its 37-bit add in one cycle, the split butterflies of delays 2, 4 and 8, a rotation of 38-bit parts and the flop delay lines. ``jd_pc_fft_16`` has the forward engine's first rotation, from 17 to 24 bits, and butterflies of 16 to 26 bits. At 16 points the word widths, twiddle periods and latency differ from the full engines, so the reduced engines are for layout only. Their delay lines are all in flops, so no layout of the compressor contains an FFT delay line in a RAM macro. The inverse engine's rotations grow with its words, and the last one, with 44-bit parts, the 36-bit high add and the twiddle table of period 1,024, is laid out alone at full size as ``jd_pc_ifft_rotate``. The forward engine's wider rotations, of 26 to 30 bits, are not laid out.
 
@@ -248,7 +248,7 @@ Every part meets both corners before placement, and each reduced layout has the 
 Synthesis of the compressor's modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each row was measured with ``make synth JD_DESIGN=<run>`` on two threads (``NUM_CORES=2``), on the RTL of this release, and timed as the whole design above. The failing endpoints are given in parentheses. The last column names the start and end of the worst WC setup path, which is a port budget in every run but the rotation alone. The compressor's FFT engines and the spectral multiply were not synthesized before, so there is no earlier row to compare with.
+Each row was measured with ``make synth JD_DESIGN=<run>`` on two threads (``NUM_CORES=2``), on the RTL of this release, and timed as the whole design above. The failing endpoints are given in parentheses. The last column names the start and end of the worst WC setup path, which is a port budget in every run but the rotation alone. The inverse engine and the spectral multiply had not been synthesized before. An earlier run of the forward engine, on earlier RTL, is given in the FFT engine chapter.
 
 ======================  =======  ==========  ===================  ========  =============  ==========  ==========================================
 Run (``JD_DESIGN``)     Cells    Area (µm²)  Macros               WC setup  WC reg to reg  BC hold     Worst WC setup path
@@ -257,8 +257,10 @@ jd_pc_ifft              156,478  32,192      4 fakeram7_256x256   643.3     942.
 jd_pc_ifft_64           84,969   11,574                           719.8     797.6          36.3        ``valid_i`` input to a delay-line register
 jd_pc_ifft_16           36,359   4,870                            830.5     990.1          37.5        ``valid_i`` input to a butterfly's low add
 jd_pc_ifft_rotate       28,001   3,615                            941.0     941.0          36.8        Carry-save pair to the multiplier's low add
+jd_pc_fft               118,953  19,104      1 fakeram_256x64,    678.1     938.9          -1.9 (232)  ``valid_i`` input to a delay-line register
+                                             2 fakeram_256x128
 jd_pc_fft_64            47,027   6,176                            620.9     1,015.9        36.7        ``valid_i`` input to a delay-line register
-jd_pc_fft_16            Not run
+jd_pc_fft_16            18,577   2,405                            808.1     1,059.5        37.5        ``valid_i`` input to a butterfly register
 jd_pc_spec              40,387   5,368                            527.4     1,020.2        38.4        ``first_i`` input to ``last_read_o`` output
 jd_pc_product           19,633   2,593                            722.4     1,050.5        48.9        ``coef_i`` input to a multiplier
 jd_pc_blocks            3,493    3,255       1 fakeram7_256x256   823.9     1,186.7        -1.9 (240)  ``slot_i`` input to the staging word
@@ -269,7 +271,7 @@ jd_pc_events            1,697    229                              497.2     927.
 jd_pc_output            945      142                              1,112.1   1,571.2        39.5        ``en_i`` input to the output register
 ======================  =======  ==========  ===================  ========  =============  ==========  ==========================================
 
-Cells include the macros, and areas include the macro area. No run fails setup at either corner, and no register-to-register path fails hold. Every failing endpoint, 1,138 in all, is a ``wd_in`` data pin of a fakeram macro at BC, driven straight from a register, as in the other units. They were listed from each synthesized database with the same corners and constraints and are left to the hold repair of the layout. In the inverse engine at 1,024 they are the 712 data bits of its four delay-line macros.
+Cells include the macros, and areas include the macro area. No run fails setup at either corner, and no register-to-register path fails hold. Every failing endpoint, 1,370 in all, is a ``wd_in`` data pin of a fakeram macro at BC, driven straight from a register, as in the other units. They were listed from each synthesized database with the same corners and constraints and are left to the hold repair of the layout. In the inverse engine at 1,024 they are the 712 data bits of its four delay-line macros.
 
 The inverse engine at 1,024 holds the three carry-propagate adds of more than 32 bits that the FFT engine page names. None of them is on a path near the worst. The worst WC setup path that ends in a register of the first butterfly, which adds 37 bits in one cycle around its feedback register, has 1,108.8 ps of slack, and it starts at the engine's run counter, not at the add. The worst path through the 36-bit high add of the last rotation's multiplier has 1,002.3 ps. The worst register-to-register path of the engine, at 942.4 ps, is in the second stage of that multiplier, from the carry-save pair through the merge to the low 32-bit add. These per-path slacks were read from the synthesized database with the same corners and constraints, grouped by the module of each endpoint. ``jd_pc_spec`` and ``jd_pc_events`` have 15 and 2 paths from an input straight to an output, which meet both budgets. In the RTL these outputs are the H read strobe, set and address, the block pop and the last-read flags of ``jd_pc_spec``, and the bin-0 term of ``comp_busy_o`` in ``jd_pc_events``.
 
