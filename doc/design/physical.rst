@@ -136,7 +136,20 @@ Synthesis of the whole design
 
 ``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken on the synthesized netlist with an ideal clock and without wire parasitics, so it is an early figure and not a sign-off result. Slacks are in picoseconds, and a negative slack fails.
 
-The run of ``make synth`` on the release, with the constraints described above, took 22 min 39 s on two threads beside a layout, at a peak of 2.0 GB. It has 386,844 cells, including 7 macros. An earlier run of the same RTL under the earlier input hold rule gave the same cell count and slacks.
+The run of ``make synth`` on release 1.1, with the compressor, took 63 min on two threads beside a layout and other jobs, at a peak of 4.6 GB. It has 1,033,733 cells and 193,738 um2, of which the compressor has 602,000 cells and 62 % of the area. It was run on the RTL just before the compressor took its cycle parity from the capture, which differs by one register of the compressor and one output of the capture.
+
+=========  ===========  ===================
+Check      Worst slack  Failing endpoints
+=========  ===========  ===================
+WC setup   -12.2 ps     2
+WC hold    +47.9 ps     0
+BC setup   +966.7 ps    0
+BC hold    -1.9 ps      2,618
+=========  ===========  ===================
+
+Both failing setup endpoints are bits 31 and 32 of the scheduler's ``step1_check_q``, on a path from ``arm_count_q`` through the step notice and a carry chain. The scheduler alone had met +149.7 ps in an earlier run of the same RTL, so the mapping of that path differs between the two runs. Every failing hold endpoint is a ``wd_in`` pin of a macro, as in release 1.0. The next worst setup endpoints are also in the scheduler, and no compressor path is among the 40 worst.
+
+The run of ``make synth`` on release 1.0, with the constraints described above, took 22 min 39 s on two threads beside a layout, at a peak of 2.0 GB. It has 386,844 cells, including 7 macros. An earlier run of the same RTL under the earlier input hold rule gave the same cell count and slacks.
 
 =========  ===========  ===================
 Check      Worst slack  Failing endpoints
