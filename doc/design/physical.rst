@@ -147,7 +147,7 @@ BC setup   +966.7 ps    0
 BC hold    -1.9 ps      2,618
 =========  ===========  ===================
 
-Both failing setup endpoints are bits 31 and 32 of the scheduler's ``step1_check_q``, on a path from ``arm_count_q`` through the step notice and a carry chain. The scheduler alone had met +149.7 ps in an earlier run of the same RTL, so the mapping of that path differs between the two runs. Every failing hold endpoint is a ``wd_in`` pin of a macro, as in release 1.0. The next worst setup endpoints are also in the scheduler, and no compressor path is among the 40 worst.
+Both failing setup endpoints are bits 31 and 32 of the scheduler's ``step1_check_q``, on a path from ``arm_count_q`` through the step notice and a carry chain. The scheduler alone had met +149.7 ps in an earlier run of the same RTL, so the mapping of that path differs between the two runs. Every failing hold endpoint is a ``wd_in`` pin of a macro, as in release 1.0. Of the 40 worst setup endpoints, 35 are in the scheduler and 5 in the time base, and none is in the compressor.
 
 The run of ``make synth`` on release 1.0, with the constraints described above, took 22 min 39 s on two threads beside a layout, at a peak of 2.0 GB. It has 386,844 cells, including 7 macros. An earlier run of the same RTL under the earlier input hold rule gave the same cell count and slacks.
 
