@@ -107,9 +107,13 @@ module jd_pulse_scheduler (
   logic arm_ready;
   logic notice_take;
   logic notice_held;
-  step_t notice;
+  logic held_sec_ok;
+  logic signed [32:0] held_ns;
+  logic [32:0] held_frac;
   logic signed [32:0] held_check;
+  logic notice_sec_ok;
   logic signed [32:0] notice_ns;
+  logic [32:0] notice_frac;
   logic notice_reject;
   logic step1_valid_q;
   logic step2_valid_q;
@@ -376,13 +380,19 @@ module jd_pulse_scheduler (
       .reject_i(step_drop),
       .take_o(notice_take),
       .held_o(notice_held),
-      .step_o(notice),
+      .held_sec_ok_o(held_sec_ok),
+      .held_ns_o(held_ns),
+      .held_frac_o(held_frac),
       .held_check_o(held_check),
       .reject_o(notice_reject)
   );
 
-  assign notice_ns = 33'(notice.ns) + ((notice.sec == 48'sd1) ? Billion
-                                     : (notice.sec == -48'sd1) ? -Billion : 33'sd0);
+  // Form the fresh notice's operands, and take the held notice's in the load cycle
+  assign notice_sec_ok = (step_notice_i.sec == '0) || (step_notice_i.sec == 48'sd1)
+                         || (step_notice_i.sec == -48'sd1);
+  assign notice_ns = 33'(step_notice_i.ns) + ((step_notice_i.sec == 48'sd1) ? Billion
+                                            : (step_notice_i.sec == -48'sd1) ? -Billion : 33'sd0);
+  assign notice_frac = {1'b0, step_notice_i.frac} + {1'b0, addend3_q.frac};
 
   // Turn a step into minus the step and one addend, over three cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -400,10 +410,10 @@ module jd_pulse_scheduler (
       step2_frac_q <= '0;
     end else begin
       step1_valid_q <= notice_take;
-      step1_sec_ok_q <= (notice.sec == '0) || (notice.sec == 48'sd1) || (notice.sec == -48'sd1);
-      step1_ns_q <= notice_ns;
+      step1_sec_ok_q <= notice_held ? held_sec_ok : notice_sec_ok;
+      step1_ns_q <= notice_held ? held_ns : notice_ns;
       step1_check_q <= notice_held ? held_check : notice_ns;
-      {step1_carry_q, step1_frac_q} <= {1'b0, notice.frac} + {1'b0, addend3_q.frac};
+      {step1_carry_q, step1_frac_q} <= notice_held ? held_frac : notice_frac;
       step2_valid_q <= step1_valid_q && live_q && !sched_cmd_i.disarm;
       step2_sec_ok_q <= step1_sec_ok_q;
       step2_ns_q <= step1_ns_q + $signed({29'd0, addend3_q.ns}) + $signed({32'd0, step1_carry_q});
@@ -725,7 +735,7 @@ module jd_pulse_scheduler (
     tb_regs_i.des_latency, tb_regs_i.ref_interval, tb_regs_i.pps_width, servo_status_i, entry,
     div_rem_q[DivisorBits], desc_rest_q[18:0], desc_offset_q[2:0], desc_time2_q.frac,
     desc_time2_q.ns, desc_time1_q.frac, count_ns[31:8], step_i, multiples[PlaceFirst-1:0],
-    ahead[2:0], launch_regs_i.dac_latency, notice.valid
+    ahead[2:0], launch_regs_i.dac_latency
   };
 
   // Invariants

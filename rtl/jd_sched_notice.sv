@@ -14,7 +14,9 @@ module jd_sched_notice (
     input  logic                   reject_i,
     output logic                   take_o,
     output logic                   held_o,
-    output jd_pkg::step_t          step_o,
+    output logic                   held_sec_ok_o,
+    output logic signed     [32:0] held_ns_o,
+    output logic            [32:0] held_frac_o,
     output logic signed     [32:0] held_check_o,
     output logic                   reject_o
 );
@@ -45,6 +47,12 @@ module jd_sched_notice (
   logic fresh;
   logic inject;
 
+  // Fold the seconds of a step into its nanoseconds
+  function automatic logic signed [32:0] folded_ns(logic signed [SecWidth-1:0] sec,
+                                                   logic signed [NsWidth:0] ns);
+    return 33'(ns) + ((sec == 48'sd1) ? Billion : (sec == -48'sd1) ? -Billion : 33'sd0);
+  endfunction
+
   // Keep the latest notice, its age and the addends counted since it
   // A notice that comes before the countdown is loaded still has to reach it. The check against
   // the countdown then uses the loaded value plus the addends that the held notice is late by.
@@ -59,8 +67,7 @@ module jd_sched_notice (
     end else if (step_notice_i.valid) begin
       held_q <= step_notice_i;
       age_q <= AgeWidth'(1);
-      held_ns_q <= 33'(step_notice_i.ns) + ((step_notice_i.sec == 48'sd1) ? Billion
-                                         : (step_notice_i.sec == -48'sd1) ? -Billion : 33'sd0);
+      held_ns_q <= folded_ns(step_notice_i.sec, step_notice_i.ns);
       lag_ns_q <= LagNsWidth'(addend_i.ns);
       lag_carry_q <= 1'b0;
       lag_frac_q <= addend_i.frac;
@@ -74,13 +81,18 @@ module jd_sched_notice (
   end
 
   // Pass a fresh notice while the countdown runs, or the held one when it is loaded
-  // The fields are selected from registers only, because the load itself waits for ports. A fresh
-  // notice never meets a held one that is young enough to be passed on.
+  // A fresh notice never meets a held one that is young enough to be passed on.
   assign held_o = load_ready_i && held_q.valid && age_q <= HeldAgeMax;
   assign fresh = step_notice_i.valid && (live_i || load_i) && !disarm_i;
   assign inject = held_o && load_i;
   assign take_o = fresh || inject;
-  assign step_o = held_o ? held_q : step_notice_i;
+
+  // Form the held notice's first-stage operands from registers
+  // The scheduler selects them at its register inputs, behind its own adds for a fresh notice, so
+  // that the arm sequence state behind held_o never sits in front of a 33-bit carry chain.
+  assign held_sec_ok_o = (held_q.sec == '0) || (held_q.sec == 48'sd1) || (held_q.sec == -48'sd1);
+  assign held_ns_o = held_ns_q;
+  assign held_frac_o = {1'b0, held_q.frac} + {1'b0, addend_i.frac};
   assign held_check_o = held_ns_q + $signed(~{23'd0, lag_ns_q}) + $signed({32'd0, !lag_carry_q});
 
   // Report a refused step when the gate path would have refused it
@@ -101,6 +113,7 @@ module jd_sched_notice (
   `JD_NOTICE_ASSERT(a_held_alone, held_o |-> !step_notice_i.valid)
   `JD_NOTICE_ASSERT(a_reject_in_time, reject_i |-> age_q < RejectAge)
   `JD_NOTICE_ASSERT(a_reject_once, reject_i |-> !reject_pending_q)
+  `JD_NOTICE_ASSERT(a_held_folded, held_ns_q == folded_ns(held_q.sec, held_q.ns))
 
   `undef JD_NOTICE_ASSERT
 

@@ -77,7 +77,7 @@ The countdown takes its steps from ``step_notice_i``, which the time base gives 
 
 Steps can follow each other into the countdown while it is still negative, so the range check also looks at the count. In the first of the three stages the unit forms the count less the step's nanoseconds, a 34-bit subtract into a register, and the second stage rejects the step when that value lies outside ±2^30 ns. The count moves by at most three periods between that sample and the cycle that applies the step, and periods are below 2^24 ns, so the count stays well inside its signed 32-bit range. A rejected step stops the countdown at once, so no later launch or skip is decided, but ``armed`` falls and ``step_disarm`` pulses only 48 cycles later, in cycle J - 4, when the gate path of release 1.0 would have rejected it. ``jd_sched_notice`` counts the age of the latest notice and releases the rejection at age 50.
 
-A step whose notice comes before the arm loads the countdown, but whose ``step_o`` comes when the scheduler is already armed, belongs to the grid that the arm starts, because release 1.0 applies every step whose ``step_o`` finds it armed. Such a notice arrives up to 38 cycles before ``sched_cmd_i.arm``. ``jd_sched_notice`` therefore keeps the latest notice, counts its age and sums one addend per cycle from it. When the arm loads the countdown and the notice is at most 47 cycles old, the notice is passed to the step stages in the load cycle as if it had just arrived. Its fields are selected by the registered state of the arm sequence, because the load decision also depends on the disarm and step inputs and would otherwise sit in front of the 33-bit adds of the first stage. The loaded count then lies k addends later than the count that release 1.0 checked, where k is the age, so the held notice subtracts the whole nanoseconds of the summed addends from the step before the range check. The check then differs from release 1.0 only by the carry of the dropped fraction, at most 1 ns, which the specification's margin of 100 ns covers. The step itself is applied up to 47 cycles later in the countdown's time than release 1.0 applied it. That changes nothing as long as no grid point is decided or skipped in between, which holds because the first grid point lies at least 4,096 ns after the arm's time sample. A forward step of more than about 3,300 ns can break this, see `Known limitations`_.
+A step whose notice comes before the arm loads the countdown, but whose ``step_o`` comes when the scheduler is already armed, belongs to the grid that the arm starts, because release 1.0 applies every step whose ``step_o`` finds it armed. Such a notice arrives up to 38 cycles before ``sched_cmd_i.arm``. ``jd_sched_notice`` therefore keeps the latest notice, counts its age and sums one addend per cycle from it. When the arm loads the countdown and the notice is at most 47 cycles old, the notice is passed to the step stages in the load cycle as if it had just arrived. The first stage forms the operands of a fresh notice from ``step_notice_i`` and takes those of the held notice ready from ``jd_sched_notice``, which keeps the held nanoseconds with the seconds already folded in and forms the seconds check and the fraction plus the addend from its registers. The choice between the two is made at the register inputs, behind the adds, by the registered state of the arm sequence. The load decision is not used for it, because it also depends on the disarm and step inputs. A choice ahead of the 33-bit adds, even from registered state, put the arm count in front of their carry chains and failed slow-corner setup in a synthesis of the whole design. The loaded count then lies k addends later than the count that release 1.0 checked, where k is the age, so the held notice subtracts the whole nanoseconds of the summed addends from the step before the range check. The check then differs from release 1.0 only by the carry of the dropped fraction, at most 1 ns, which the specification's margin of 100 ns covers. The step itself is applied up to 47 cycles later in the countdown's time than release 1.0 applied it. That changes nothing as long as no grid point is decided or skipped in between, which holds because the first grid point lies at least 4,096 ns after the arm's time sample. A forward step of more than about 3,300 ns can break this, see `Known limitations`_.
 
 The spacing rule needs floor(8·P/A), which a restoring divider computes in 28 cycles after each launch with a 37-bit compare per cycle. Its result, adjusted by the previous launch's bin, is split into a cycle count and a bin, so the check against the cycles since the last launch is one 33-bit compare and a 3-bit compare, in parallel with the placement. The check vetoes the decision, and the grid point then passes and is counted by the negative-count rule like any other skipped point.
 
@@ -129,10 +129,12 @@ The results below come from ``make synth`` with JD_DESIGN set to the unit, after
 Unit                Cells   WC setup (ps)    BC setup (ps)    Worst WC path
 ==================  ======  ===============  ===============  ==========================================================
 jd_time_base        18,930  327.0            930.1            Step sequence count to the shared load placement register
-jd_pulse_scheduler  22,396  149.7            760.5            Arm sequence count to the held step check of the first step stage
+jd_pulse_scheduler  22,431  136.9            758.8            Countdown count to the grid index increment
 ==================  ======  ===============  ===============  ==========================================================
 
-The scheduler's grid index is a 48-bit increment. It is enabled from registers only and held at 0 while the scheduler is disarmed, because an enable from the disarm or arm inputs was placed ahead of its carry chain by synthesis and failed by 134 ps.
+The scheduler's grid index is a 48-bit increment. It is enabled from registers only and held at 0 while the scheduler is disarmed, because an enable from the disarm or arm inputs was placed ahead of its carry chain by synthesis and failed by 134 ps. Its enable, which comes from the count, is still merged into the carry chain, so its slack depends on the mapping. Two runs that differed only in the first step stage gave it +302.0 ps and +136.9 ps.
+
+In the first step stage the worst path starts at ``step_notice_i`` and has +154.3 ps with the 30 % input budget, and the worst path from a register has +1,118.0 ps. With the choice of the held notice ahead of the adds, the stage had +149.7 ps from the arm sequence count alone and failed by 12.2 ps in a synthesis of the whole design.
 
 Known limitations
 -----------------
