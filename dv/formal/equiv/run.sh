@@ -2,8 +2,10 @@
 # Prove a mutant of the table equivalent to the RTL with a miter
 #
 # Usage: run.sh OUT ID. The row's file is mutated in a copy, its module renamed with a _mut suffix,
-# and dv/formal/equiv/MODULE_miter.sv, which instantiates both, is proved with abc pdr from a
-# common reset. The proof passes only when sby reports PASS; anything else fails.
+# and dv/formal/equiv/MODULE_miter.sv, which instantiates both, is proved by k-induction from a
+# common reset. The miter asserts that the two copies' registers agree wherever the RTL reads them,
+# which is the invariant the induction needs, as well as every output. The proof passes only when
+# sby reports PASS for both the base case and the induction; anything else fails.
 set -uo pipefail
 out=$(realpath -m "${1:?usage: run.sh OUT ID}")
 wanted=${2:?usage: run.sh OUT ID}
@@ -40,10 +42,11 @@ files+=("${module}_mut.sv" "${module}_miter.sv")
 {
   echo "[options]"
   echo "mode prove"
+  echo "depth 3"
   echo "multiclock off"
   echo
   echo "[engines]"
-  echo "abc pdr"
+  echo "smtbmc yices"
   echo
   echo "[script]"
   echo "read_slang -D FORMAL -D SYNTHESIS --top ${module}_miter ${files[*]}"
