@@ -478,7 +478,7 @@ The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COM
      - 16
      - 108
      - pass
-     - 273 to 495 s
+     - 273 to 617 s
    * - ``pc_queue``
      - 64
      - 260
@@ -487,8 +487,8 @@ The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COM
    * - ``pc_buffer``
      - 16
      - 130
-     - pass in 393 s beside one other job. Beside a layout, a synthesis and three other proofs it reached step 123 when the old limit of 900 s stopped it, so its limit is 1,800 s
-     - 393 s
+     - pass. Beside a layout, a synthesis and three other proofs it reached step 123 when an old limit of 900 s stopped it
+     - 393 to 1,491 s
    * - ``reach_pc_output``
      - 16
      - 200
@@ -510,7 +510,7 @@ The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COM
      - undecided, base case passed, induction step stopped by the 480 s limit (abc pdr on the same harness reached frame 21 in about a minute without closing and was stopped by hand)
      - 480 s
 
-The ``reach`` tasks hold a deliberately false assertion each, which shows that the depth of its proof reaches the case: the last bin of a pulse leaving (step 97, within the 108 steps of ``pc_latency``), three pulses in the event queue (step 196, within the 260 steps of ``pc_queue``) and a read of the watched pair after its write (step 93, within the 130 steps of ``pc_buffer``). Every time was taken with one other proof or one simulation beside it. ``pc_buffer`` and ``pc_latency`` have a limit of 900 s, and at depth 112 ``pc_latency`` had not finished when a limit of 480 s stopped it.
+The ``reach`` tasks hold a deliberately false assertion each, which shows that the depth of its proof reaches the case: the last bin of a pulse leaving (step 97, within the 108 steps of ``pc_latency``), three pulses in the event queue (step 196, within the 260 steps of ``pc_queue``) and a read of the watched pair after its write (step 93, within the 130 steps of ``pc_buffer``). The shorter times were taken with one other proof or one simulation beside it, and the longest within continuous-integration runs, where every core is busy. ``pc_latency`` has a limit of 1,800 s and ``pc_buffer`` one of 3,600 s, at least twice the longest time seen, and at depth 112 ``pc_latency`` had not finished when a limit of 480 s stopped it.
 
 Mutants
 -------

@@ -16,14 +16,14 @@ if [ "$jobs" -gt 8 ]; then
 fi
 limit=${FORMAL_TIMEOUT:-480}
 declare -A limit_of=(
-  [order]=${FORMAL_TIMEOUT_LONG:-900}
+  [order]=${FORMAL_TIMEOUT_LONG:-1800}
   [once]=${FORMAL_TIMEOUT_ONCE:-2400}
-  [pc_buffer]=${FORMAL_TIMEOUT_PC_BUFFER:-1800}
-  [pc_latency]=${FORMAL_TIMEOUT_LONG:-900}
+  [pc_buffer]=${FORMAL_TIMEOUT_PC_BUFFER:-3600}
+  [pc_latency]=${FORMAL_TIMEOUT_LONG:-1800}
 )
-# The compressor's buffer proof needs about 40 s a step near its depth of 130 beside other jobs, and
-# one run beside a layout, a synthesis and three other proofs reached step 123 after 885 s, so it
-# gets twice the long limit.
+# The compressor's buffer proof needs about 40 s a step near its depth of 130 beside other jobs. In
+# continuous integration it took 1,210 s on one machine and 1,491 s on a slower one, where the latency
+# proof took 617 s, so both limits leave twice that or more.
 
 if ! command -v sby > /dev/null; then
   echo "FAIL: sby not found"
