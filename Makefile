@@ -51,7 +51,7 @@ endif
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test coverage model formal synth pnr pnr-summary gate-reset gate-smoke gate-e2e mutants clean"
+	@echo "targets: lint elab test coverage model formal synth pnr pnr-summary pnr-keep gate-reset gate-smoke gate-e2e mutants clean"
 	@echo "runs: make run-NAME, for example make -j2 run-top_smoke run-regs_top"
 	@echo "coverage: merge and report the coverage data of the last make test (make test coverage)"
 
@@ -188,11 +188,14 @@ pnr:
 	bash syn/flow.sh pnr $(BUILD)/syn
 
 # Summarize the unit layouts and simulate the netlist of make synth
-.PHONY: pnr-summary gate-reset gate-smoke gate-e2e
+.PHONY: pnr-summary pnr-keep gate-reset gate-smoke gate-e2e
 GATE_NETLIST := $(BUILD)/syn/jd_top/results/asap7/jd_top/base/1_2_yosys.v
 
 pnr-summary:
-	python3 syn/pnr_summary.py $(BUILD)/syn $(JD_DESIGN)
+	python3 syn/pnr_summary.py $(BUILD)/syn --kept syn/layouts $(JD_DESIGN)
+
+pnr-keep:
+	python3 syn/pnr_keep.py $(BUILD)/syn syn/layouts $(JD_DESIGN)
 
 gate-reset:
 	bash syn/gate.sh reset $(GATE_NETLIST) $(BUILD)/gate/reset

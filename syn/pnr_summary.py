@@ -56,49 +56,92 @@ def read_version(path):
     return lines[0][:7] + ("+changes" if any(line.strip() for line in lines[1:]) else "")
 
 
-def summarize(build, unit):
+def read_databases(path):
+    """Names of the routed databases that a kept copy lists by digest"""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    names = set()
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 3 or not re.fullmatch(r"[0-9a-f]{40}", fields[0]) or not fields[1].isdigit():
+            raise ReportError(f"{path.name}: cannot parse '{line}'")
+        names.add(fields[2])
+    return names
+
+
+def read_layout(unit, route, report, timing, version, origin):
+    """One row from the route and finish metrics, the finish timing and the source commit"""
+    (drc,) = read_json(route, ["detailedroute__route__drc_errors"])
+    cells, macros = read_json(report, ["finish__design__instance__count",
+                                       "finish__design__instance__count__macros"])
+    slacks = read_slacks(timing)
+    source = read_version(version)
+    met = drc == 0 and all(value >= 0 for value in slacks.values())
+    return [unit, "yes", str(drc)] + [f"{slacks[key]:.1f}" for key in
+                                      ("WC setup", "WC hold", "BC setup", "BC hold")] \
+        + [str(cells), str(macros), "met" if met else "MISS", source, origin]
+
+
+def summarize_build(build, unit):
     base = build / unit
     logs = base / "logs/asap7" / unit / "base"
     reports = base / "reports/asap7" / unit / "base"
     results = base / "results/asap7" / unit / "base"
 
-    if not base.is_dir():
-        raise ReportError("no layout in this build")
-
     # The flow's detailed route stops before writing its database when a net is unrouted
     routed = (results / "5_2_route.odb").is_file() and (results / "6_final.odb").is_file()
     if not routed:
         raise ReportError("not routed (no 5_2_route.odb or 6_final.odb)")
-    (drc,) = read_json(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
-    cells, macros = read_json(logs / "6_report.json", ["finish__design__instance__count",
-                                                        "finish__design__instance__count__macros"])
-    slacks = read_slacks(reports / "jd_timing_finish.txt")
-    source = read_version(base / "source_version.txt")
-    met = drc == 0 and all(value >= 0 for value in slacks.values())
-    return [unit, "yes", str(drc)] + [f"{slacks[key]:.1f}" for key in
-                                      ("WC setup", "WC hold", "BC setup", "BC hold")] \
-        + [str(cells), str(macros), "met" if met else "MISS", source]
+    return read_layout(unit, logs / "5_2_route.json", logs / "6_report.json", reports / "jd_timing_finish.txt",
+                       base / "source_version.txt", "build")
+
+
+def summarize_kept(kept, unit):
+    base = kept / unit
+    if not {"5_2_route.odb", "6_final.odb"} <= read_databases(base / "databases.txt"):
+        raise ReportError("kept copy lists no 5_2_route.odb or 6_final.odb")
+    return read_layout(unit, base / "5_2_route.json", base / "6_report.json", base / "jd_timing_finish.txt",
+                       base / "source_version.txt", "kept")
+
+
+def summarize(build, kept, unit):
+    """A routed layout in the build folder first, then the kept copy of the reports"""
+    base = build / unit
+    results = base / "results/asap7" / unit / "base"
+    if (results / "6_final.odb").is_file() or not (kept and (kept / unit).is_dir()):
+        if not base.is_dir():
+            raise ReportError("no layout in this build" + (" and no kept copy" if kept else ""))
+        return summarize_build(build, unit)
+    return summarize_kept(kept, unit)
 
 
 def main():
-    if len(sys.argv) < 2 or sys.argv[1] in ("-h", "--help"):
-        print("usage: pnr_summary.py BUILD_SYN_DIR [UNIT ...]")
+    args = sys.argv[1:]
+    if not args or args[0] in ("-h", "--help"):
+        print("usage: pnr_summary.py BUILD_SYN_DIR [--kept KEPT_DIR] [UNIT ...]")
         return 2
-    build = Path(sys.argv[1])
-    units = sys.argv[2:] or UNITS
+    build = Path(args.pop(0))
+    kept = None
+    if args[:1] == ["--kept"]:
+        if len(args) < 2:
+            print("pnr summary: --kept needs a folder")
+            return 2
+        kept = Path(args[1])
+        args = args[2:]
+    units = args or UNITS
     header = ["unit", "routed", "DRC", "WC setup", "WC hold", "BC setup", "BC hold", "cells", "macros",
-              "result", "source"]
+              "result", "source", "from"]
     rows = [header]
     failed = 0
     for unit in units:
         try:
-            rows.append(summarize(build, unit))
+            rows.append(summarize(build, kept, unit))
         except (ReportError, ValueError) as error:
             rows.append([unit, "FAIL", str(error)])
             failed += 1
-    for row in rows:
-        print("  ".join(f"{cell:>10}" if index else f"{cell:<22}" for index, cell in enumerate(row)))
-    missed = sum(1 for row in rows[1:] if row[-2] == "MISS")
+    for line in rows:
+        print("  ".join(f"{cell:>10}" if index else f"{cell:<22}" for index, cell in enumerate(line)))
+    missed = sum(1 for line in rows[1:] if len(line) > 3 and line[-3] == "MISS")
     print(f"pnr summary: {len(units) - failed - missed} met, {missed} missed, {failed} without a result")
     return 1 if failed or missed else 0
 

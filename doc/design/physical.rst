@@ -16,6 +16,7 @@ Command                                     Result
 ``make pnr``                                Every unit in turn, from synthesis to the finished layout
 ``make pnr JD_DESIGN=jd_dc_hb1``            The layout of one unit or of one reduced layout
 ``make pnr-summary``                        One line per unit or reduced layout: routed, DRC count, slacks, cells
+``make pnr-keep``                           A copy of the finished layouts' reports in ``syn/layouts``
 ``make gate-reset``                         The synthesized ``jd_top`` in Icarus, from an unknown state
 ``make gate-smoke``                         The synthesized ``jd_top`` in ``tb_top``, test ``top_smoke``
 ``make gate-e2e``                           Test ``top_e2e`` on the bench that ``make gate-smoke`` built
@@ -23,7 +24,7 @@ Command                                     Result
 
 ``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing. The timing steps print STA-1140 warnings, because both corners read the fakeram libraries, and STA-1111 warnings, which the Checks not run section explains.
 
-``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. The last column gives the commit that the layout was started from, with ``+changes`` when the tree had local changes, as ``source_version.txt`` in the design's build folder records it. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
+``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. A build folder does not outlive its machine, so ``make pnr-keep`` copies these reports, the finish and DRC reports and the synthesis statistics of each finished layout to ``syn/layouts/<design>``, with the SHA-1 and size of the routed databases in place of the databases themselves, and the copies are committed. ``make pnr-summary`` takes a unit's row from its build folder when that holds a routed layout and from the kept copy otherwise, and its last column says which. The last column gives the commit that the layout was started from, with ``+changes`` when the tree had local changes, as ``source_version.txt`` in the design's build folder records it. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
 
 Layout takes far longer than synthesis. The phase demodulator (40,715 cells) needed 1.0 GB in placement and more than 12 GB in detailed routing, so you should run only one layout at a time on a shared machine.
 
