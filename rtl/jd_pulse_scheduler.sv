@@ -193,7 +193,7 @@ module jd_pulse_scheduler (
   logic [ResidualWidth-1:0] desc_residual_q;
   logic [ResidualWidth-1:0] desc_residual2_q;
   logic [NsWidth:0] desc_ns_q;
-  logic [NsWidth:0] desc_ns_over;
+  logic [NsWidth:0] desc_ns_over_q;
   logic [2:0] lead_excess;
 
   logic unused;
@@ -681,6 +681,7 @@ module jd_pulse_scheduler (
       desc_residual_q <= '0;
       desc_residual2_q <= '0;
       desc_ns_q <= '0;
+      desc_ns_over_q <= '0;
     end else begin
       desc_valid_q <= {desc_valid_q[1:0], stage1_valid_q};
       desc_ring_q[2:1] <= desc_ring_q[1:0];
@@ -704,13 +705,16 @@ module jd_pulse_scheduler (
 
       desc_ns_q <= {1'b0, desc_time1_q.ns} + (NsWidth + 1)'(desc_whole_q)
                    + (NsWidth + 1)'(desc_carry_q);
+
+      // Fold the second here, so that the output stage only selects. The sign of the folded sum
+      // decides, because the sum stays below 2^30 + 2^10.
+      desc_ns_over_q <= {1'b0, desc_time1_q.ns} + (NsWidth + 1)'(desc_whole_q)
+                        + (NsWidth + 1)'(desc_carry_q) - (NsWidth + 1)'(NsPerSecond);
     end
   end
 
-  assign desc_ns_over = desc_ns_q - (NsWidth + 1)'(NsPerSecond);
-
   // Give back what rounding the lead up took from the count, in eighths of 2^-32 ns
-  assign lead_excess  = ~lead[2:0] + 3'd1;
+  assign lead_excess = ~lead[2:0] + 3'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -721,8 +725,8 @@ module jd_pulse_scheduler (
       launch_desc_o.pulse_index <= desc_index_q[2];
       {launch_desc_o.locked, launch_desc_o.holdover, launch_desc_o.ref_lost} <= desc_flags_q[2];
       launch_desc_o.residual <= desc_residual2_q;
-      if (!desc_ns_over[NsWidth]) begin
-        launch_desc_o.ns  <= desc_ns_over[NsWidth-1:0];
+      if (!desc_ns_over_q[NsWidth]) begin
+        launch_desc_o.ns  <= desc_ns_over_q[NsWidth-1:0];
         launch_desc_o.sec <= desc_time2_q.sec + 1'b1;
       end else begin
         launch_desc_o.ns  <= desc_ns_q[NsWidth-1:0];
