@@ -81,7 +81,7 @@ A step whose notice comes before the arm loads the countdown, but whose ``step_o
 
 The spacing rule needs floor(8·P/A), which a restoring divider computes in 28 cycles after each launch with a 37-bit compare per cycle. Its result, adjusted by the previous launch's bin, is split into a cycle count and a bin, so the check against the cycles since the last launch is one 33-bit compare and a 3-bit compare, in parallel with the placement. The check vetoes the decision, and the grid point then passes and is counted by the negative-count rule like any other skipped point.
 
-The descriptor takes T in the cycle of ``launch_o``, so a step between the decision and the port cannot affect it, and adds (SER_LATENCY + bin)·A/8 in 2^-35 ns units. The 45-bit offset is formed a cycle earlier from the bin, and the fraction carry, the nanoseconds and the rollover with the seconds increment take one stage each. The residual is eight times the count at the launch less the bin's multiple of A, shifted to 2^-16 ns. The count is short of the grid time by the part of a 2^-35 ns unit that the lead lost when it was rounded up to 2^-32 ns, so those three bits, (-lead) mod 8, go into the low bits of the shifted count, which are otherwise zero. This costs no adder, and it keeps the residual from reading one LSB low.
+The descriptor takes T in the cycle of ``launch_o``, so a step between the decision and the port cannot affect it, and adds (SER_LATENCY + bin)·A/8 in 2^-35 ns units. The 45-bit offset is formed a cycle earlier from the bin, and the fraction carry, the nanoseconds and the rollover with the seconds increment take one stage each. The nanosecond stage also registers the sum less one second, whose sign then selects between the two sums and between the seconds and the seconds plus one, so that no comparison sits in front of the seconds increment. The residual is eight times the count at the launch less the bin's multiple of A, shifted to 2^-16 ns. The count is short of the grid time by the part of a 2^-35 ns unit that the lead lost when it was rounded up to 2^-32 ns, so those three bits, (-lead) mod 8, go into the low bits of the shifted count, which are otherwise zero. This costs no adder, and it keeps the residual from reading one LSB low.
 
 The scheduler forms no multiples below 8A either, so the descriptor takes the bin's multiple as (bin + 8)A less 8A. The offset adds (bin + 8)A and subtracts 8A, and the residual adds 8A and subtracts (bin + 8)A. Both come to the same 45-bit values as with the bin's own multiple.
 
