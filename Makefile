@@ -110,16 +110,32 @@ $(foreach b,$(BUILDS),$(eval $(call build_rule,$(b))))
 FORCE:
 
 # Run every test; known-issue runs are reported but do not fail the target
-# Start the longest runs first, because the last of them ends make test. FIRST_RUNS lists them
-# longest first, and every other run follows in the order of its declaration.
-FIRST_RUNS := top_servo_lock_max top_servo_lock_min dr8_k10 dr8_k16 servo_top_lock servo_holdover \
-	servo_top_irq servo_top_flags top_throughput top_random_pps servo_lock_short_max \
-	servo_lock_short_min top_servo_fullscale top_irq top_rand_draws top_random_cfg launch_fullwindow \
-	top_random_cfg_b
-ORDERED_RUNS = $(filter $(RUNS),$(FIRST_RUNS)) $(filter-out $(FIRST_RUNS),$(RUNS))
-RUN_BENCHES = $(sort $(foreach run,$(RUNS),$(call bench_of,$(run))))
+# Start the longest runs first, because the last of them ends make test. LONG_RUNS and then
+# FIRST_RUNS list them longest first, and every other run follows in the order of its declaration.
+LONG_RUNS := top_servo_lock_max top_servo_lock_min dr8_k10 dr8_k16
+FIRST_RUNS := servo_top_lock servo_holdover servo_top_irq servo_top_flags top_throughput top_random_pps \
+	servo_lock_short_max servo_lock_short_min top_servo_fullscale top_irq top_rand_draws top_random_cfg \
+	launch_fullwindow top_random_cfg_b
+result_of = $(foreach run,$(filter $(RUNS),$(1)),$(BUILD)/runs/$(run).result)
+bench_of = $(if $($(1)_BUILD),$(BUILD)/sim/$($(1)_BUILD)/V$($(1)_BUILD))
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+LONG_BENCHES = $(call unique,$(foreach run,$(LONG_RUNS),$(call bench_of,$(run))))
+RUN_BENCHES = $(LONG_BENCHES) $(filter-out $(LONG_BENCHES),$(sort $(foreach run,$(RUNS),$(call bench_of,$(run)))))
 
-test: $(foreach run,$(ORDERED_RUNS),$(BUILD)/runs/$(run).result)
+# Make starts its jobs in the order in which it walks the goals and their prerequisites, and it
+# stops the walk at each job until a slot is free, so a job that becomes ready behind the stopped
+# walk waits for every ready job after it. Beside make test, build the benches of the long runs
+# first, and hold every other run, the proofs and the mutants until those benches are built. Then
+# start the long runs, the proofs and the longest mutants, which make test lists among its own
+# prerequisites when they are goals of the same command, so that their place in the walk does not
+# depend on the order of the goals. The summary of make test waits for them.
+HOLD = $(if $(WITH_TEST),$(LONG_BENCHES))
+LEAD_JOBS = $(filter formal,$(GOALS))
+LEAD_MUTANTS = $(if $(filter mutants,$(GOALS)),$(foreach id,$(filter $(MUTANT_IDS),$(FIRST_MUTANTS)),$(BUILD)/mutants/$(id).result))
+
+.SECONDEXPANSION:
+test: $(RUN_BENCHES) $(call result_of,$(LONG_RUNS)) $$(LEAD_JOBS) $(call result_of,$(FIRST_RUNS)) \
+	$$(LEAD_MUTANTS) $(call result_of,$(filter-out $(LONG_RUNS) $(FIRST_RUNS),$(RUNS)))
 	@bash dv/scripts/summary.sh $(BUILD)/runs $(RUNS)
 
 define run_recipe
@@ -132,10 +148,8 @@ endef
 # built once per command, however many runs use it. A result file asked for alone does not rebuild
 # its bench.
 CHAIN_RUNS ?= $(if $(WITH_TEST)$(filter run-%,$(GOALS)),1)
-bench_of = $(if $($(1)_BUILD),$(BUILD)/sim/$($(1)_BUILD)/V$($(1)_BUILD))
-.SECONDEXPANSION:
 ifeq ($(CHAIN_RUNS),1)
-$(BUILD)/runs/%.result: $$(call bench_of,$$*) FORCE
+$(BUILD)/runs/%.result: $$(call bench_of,$$*) FORCE | $$(if $$(filter $$*,$$(LONG_RUNS)),,$$(HOLD))
 	$(run_recipe)
 else
 $(BUILD)/runs/%.result:
@@ -159,15 +173,15 @@ coverage: $(WITH_TEST)
 model:
 	bash dv/murphi/run.sh $(BUILD)/model
 
-# Beside make test, start the proofs after the benches are built, so that every run is started
-# before them. Beside other goals they take two cores.
-formal: | $(if $(WITH_TEST),$(RUN_BENCHES))
-	$(if $(WITH_TEST)$(filter mutants,$(GOALS)),FORMAL_JOBS=$${FORMAL_JOBS:-2}) bash dv/formal/run.sh $(BUILD)/formal \
+# Beside make test or make mutants, run three proofs at once
+formal: | $(HOLD)
+	$(if $(WITH_TEST)$(filter mutants,$(GOALS)),FORMAL_JOBS=$${FORMAL_JOBS:-3}) bash dv/formal/run.sh $(BUILD)/formal \
 	  $(FORMAL_TASKS)
 
 # One job per mutant, after the bench of its test, whose compiled files the copy takes from the
-# compiler cache. The mutants whose build or run took longest in earlier runs start first.
-FIRST_MUTANTS := M23 M31 M35
+# compiler cache. The mutants whose build or run took longest in the last continuous-integration
+# run start first.
+FIRST_MUTANTS := M02 M03 M31 M05 M22 M15 M26
 ifneq ($(filter mutants,$(GOALS)),)
 MUTANT_ROWS := $(shell bash dv/scripts/mutants.sh list)
 endif
@@ -178,7 +192,7 @@ ORDERED_MUTANTS = $(filter $(MUTANT_IDS),$(FIRST_MUTANTS)) $(filter-out $(FIRST_
 mutants: $(foreach id,$(ORDERED_MUTANTS),$(BUILD)/mutants/$(id).result)
 	bash dv/scripts/mutants.sh summary $(BUILD)/mutants
 
-$(BUILD)/mutants/%.result: $$(call bench_of,$$(call mutant_test,$$*)) FORCE
+$(BUILD)/mutants/%.result: $$(call bench_of,$$(call mutant_test,$$*)) FORCE | $$(HOLD)
 	@COVERAGE=$(COVERAGE) bash dv/scripts/mutants.sh run $(BUILD)/mutants $*
 
 synth:

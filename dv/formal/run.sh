@@ -68,10 +68,9 @@ declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proof once_prove, the
 # short-pulse streamer harness and the compressor's k-induction attempt pc_latency_prove, which do
 # not finish within the limit. The longest go first.
-order=(once order pc_buffer reach_once pc_latency pc_queue time_base_prove time_base_exact
-  sanity_writes time_base reach_rollover once_induct reach_pc_queue reach_step_back once_tight
-  sanity_reads reach_pc_output reach_pc_pair reach_drop map_bit reach_addend map_queue reach_set
-  reach_full)
+order=(pc_buffer once pc_latency pc_queue reach_once order once_induct time_base_exact time_base
+  reach_pc_queue sanity_writes time_base_prove reach_pc_output reach_step_back reach_rollover
+  once_tight reach_pc_pair reach_drop sanity_reads map_bit reach_addend map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
 else
