@@ -9,11 +9,12 @@ RTL_F := rtl/jd_top.f
 SIM_MODELS_F := rtl/jd_sim_models.f
 VERILATOR ?= verilator
 # Group the generated C++ into the same four files whatever the job count, so that builds with
-# different BUILD_JOBS share the compiler cache
+# different BUILD_JOBS share the compiler cache. Compile at -O1, which a bench file can raise for the
+# code that runs every cycle (OPT_FAST) or, with -CFLAGS, for all of its code.
 BUILD_JOBS ?= 4
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 --output-split 20000 --output-groups 4 \
-	-CFLAGS -O1 -j $(BUILD_JOBS)
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -j $(BUILD_JOBS)
 
 # Goals of this command, with the default goal named
 GOALS := $(or $(MAKECMDGOALS),all)

@@ -353,7 +353,7 @@ Coverage
 
 ``make test`` builds every bench with ``--coverage-line --coverage-user``, and each run writes its own data file next to its log (``build/runs/NAME.cov.dat``). ``make coverage`` then merges the files of every run listed by the ``dv/mk`` fragments with ``verilator_coverage``, writes the merged data, an lcov file and annotated sources under ``build/coverage``, and prints the report (also kept as ``build/coverage/report.txt``). It fails when the data of a run is missing (a run marked as a known issue that failed is named and left out), when a line of the data cannot be parsed, when the design is below 90 % of lines or of branches, when an exclusion matches nothing, or when a cover point bin has no hits and is not listed as a known zero. Run ``make test coverage``. Any other goal, including the mutant builds, builds the benches without coverage unless you give ``COVERAGE=1``, and ``make run-NAME`` builds with coverage so that a single run refreshes its own data. You can name several runs in one command (``make -j3 run-top_e2e run-top_phase run-top_smoke``), and each bench that they use is built once before its runs start.
 
-Only the RTL counts. ``dv/coverage/coverage.vlt`` turns line coverage off in the testbenches and in ``rtl/sim`` (covergroups there still count), and the report leaves out any other point outside ``rtl``. The coverage build also splits generated functions at 500 statements, because the function that registers the design's coverage points is otherwise too large for gcc to compile in reasonable time. The counting is as follows.
+Only the RTL counts. ``dv/coverage/coverage.vlt`` turns line coverage off in the testbenches and in ``rtl/sim`` (covergroups there still count), and the report leaves out any other point outside ``rtl``. The coverage build also splits generated functions at 500 statements, because the function that registers the design's coverage points is otherwise too large for gcc to compile in reasonable time. The benches are compiled at -O1, except that ``tb_top`` compiles the code that runs every cycle at -O2 and ``tb_servo`` compiles all of its code at -O2. For ``tb_top`` this gave the same log and the same coverage data as -O1, bit for bit, and took ``top_servo_lock_max`` from 1,280 s to 1,046 s, with both binaries run side by side on a loaded 8-core machine (``make run-top_servo_lock_max``). The build took as long as at -O1 (183 s against 189 s from an empty compiler cache with ``BUILD_JOBS=2``), while -O2 for all of the bench's code took 298 s and gave slower runs than -O2 for the per-cycle code alone. The counting is as follows.
 
 .. list-table::
    :header-rows: 1
