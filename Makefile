@@ -174,9 +174,9 @@ coverage: $(WITH_TEST)
 model:
 	bash dv/murphi/run.sh $(BUILD)/model
 
-# Beside make test or make mutants, run three proofs at once
+# Beside make test or make mutants, run two proofs at once
 formal: | $(HOLD)
-	$(if $(WITH_TEST)$(filter mutants,$(GOALS)),FORMAL_JOBS=$${FORMAL_JOBS:-3}) bash dv/formal/run.sh $(BUILD)/formal \
+	$(if $(WITH_TEST)$(filter mutants,$(GOALS)),FORMAL_JOBS=$${FORMAL_JOBS:-2}) bash dv/formal/run.sh $(BUILD)/formal \
 	  $(FORMAL_TASKS)
 
 # One job per mutant, after the bench of its test, whose compiled files the copy takes from the

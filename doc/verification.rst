@@ -478,7 +478,7 @@ The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COM
      - 16
      - 108
      - pass
-     - 273 to 617 s
+     - 83 to 90 s (273 to 617 s with bmc3 alone)
    * - ``pc_queue``
      - 64
      - 260
@@ -487,8 +487,8 @@ The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COM
    * - ``pc_buffer``
      - 16
      - 130
-     - pass. Beside a layout, a synthesis and three other proofs it reached step 123 when an old limit of 900 s stopped it
-     - 393 to 1,491 s
+     - pass. With bmc3 alone, beside a layout, a synthesis and three other proofs, it reached step 123 when an old limit of 900 s stopped it
+     - 199 to 258 s (393 to 1,491 s with bmc3 alone)
    * - ``reach_pc_output``
      - 16
      - 200
@@ -510,7 +510,7 @@ The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COM
      - undecided, base case passed, induction step stopped by the 480 s limit (abc pdr on the same harness reached frame 21 in about a minute without closing and was stopped by hand)
      - 480 s
 
-The ``reach`` tasks hold a deliberately false assertion each, which shows that the depth of its proof reaches the case: the last bin of a pulse leaving (step 97, within the 108 steps of ``pc_latency``), three pulses in the event queue (step 196, within the 260 steps of ``pc_queue``) and a read of the watched pair after its write (step 93, within the 130 steps of ``pc_buffer``). The shorter times were taken with one other proof or one simulation beside it, and the longest within continuous-integration runs, where every core is busy. ``pc_latency`` has a limit of 1,800 s and ``pc_buffer`` one of 3,600 s, at least twice the longest time seen, and at depth 112 ``pc_latency`` had not finished when a limit of 480 s stopped it.
+The ``reach`` tasks hold a deliberately false assertion each, which shows that the depth of its proof reaches the case: the last bin of a pulse leaving (step 97, within the 108 steps of ``pc_latency``), three pulses in the event queue (step 196, within the 260 steps of ``pc_queue``) and a read of the watched pair after its write (step 93, within the 130 steps of ``pc_buffer``). The shorter times were taken with one other proof or one simulation beside it, and the longest within continuous-integration runs, where every core is busy. ``pc_latency`` and ``pc_buffer`` merge sequentially equivalent registers (ABC's ``scorr``) and rewrite the logic (``dc2``) before ``bmc3``, which reach the same depths. Run one after the other on the same loaded machine, ``pc_buffer`` took 199 s that way and 1,155 s with bmc3 alone, and ``pc_latency`` 83 s and 459 s. With the same two steps, ``reach_pc_output`` and ``reach_pc_pair`` still failed at steps 97 and 93, and the trace of ``reach_pc_pair`` replayed on the unreduced model. The other tasks keep bmc3 alone. ``pc_latency`` has a limit of 1,800 s and ``pc_buffer`` one of 3,600 s, at least twice the longest time seen, and at depth 112 ``pc_latency`` had not finished when a limit of 480 s stopped it.
 
 Mutants
 -------

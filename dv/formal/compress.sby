@@ -31,8 +31,10 @@ reach_pc_pair: vcd off
 multiclock off
 
 [engines]
-pc_latency: abc bmc3
-pc_buffer: abc bmc3
+# Merge equivalent registers and rewrite before bmc3, which reaches the same depth four to six
+# times faster and finds the reach failures at the same step
+pc_latency: abc scorr; dc2; bmc3
+pc_buffer: abc scorr; dc2; bmc3
 pc_queue: abc bmc3
 pc_latency_prove: smtbmc yices
 reach_pc_output: abc bmc3

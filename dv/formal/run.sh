@@ -21,9 +21,10 @@ declare -A limit_of=(
   [pc_buffer]=${FORMAL_TIMEOUT_PC_BUFFER:-3600}
   [pc_latency]=${FORMAL_TIMEOUT_LONG:-1800}
 )
-# The compressor's buffer proof needs about 40 s a step near its depth of 130 beside other jobs. In
-# continuous integration it took 1,210 s on one machine and 1,491 s on a slower one, where the latency
-# proof took 617 s, so both limits leave twice that or more.
+# With bmc3 alone, the compressor's buffer proof needed about 40 s a step near its depth of 130 beside
+# other jobs. In continuous integration it took 1,210 s on one machine and 1,491 s on a slower one,
+# where the latency proof took 617 s. Both limits leave twice that, although both proofs now merge
+# equivalent registers first and took 199 to 258 s and 83 to 90 s beside one other job.
 
 if ! command -v sby > /dev/null; then
   echo "FAIL: sby not found"
@@ -68,7 +69,7 @@ declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proof once_prove, the
 # short-pulse streamer harness and the compressor's k-induction attempt pc_latency_prove, which do
 # not finish within the limit. The longest go first.
-order=(pc_buffer once pc_latency pc_queue reach_once order once_induct time_base_exact time_base
+order=(once pc_buffer pc_queue reach_once order once_induct pc_latency time_base_exact time_base
   reach_pc_queue sanity_writes time_base_prove reach_pc_output reach_step_back reach_rollover
   once_tight reach_pc_pair reach_drop sanity_reads map_bit reach_addend map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
