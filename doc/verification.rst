@@ -353,7 +353,7 @@ Coverage
 
 ``make test`` builds every bench with ``--coverage-line --coverage-user``, and each run writes its own data file next to its log (``build/runs/NAME.cov.dat``). ``make coverage`` then merges the files of every run listed by the ``dv/mk`` fragments with ``verilator_coverage``, writes the merged data, an lcov file and annotated sources under ``build/coverage``, and prints the report (also kept as ``build/coverage/report.txt``). It fails when the data of a run is missing (a run marked as a known issue that failed is named and left out), when a line of the data cannot be parsed, when the design is below 90 % of lines or of branches, when an exclusion matches nothing, or when a cover point bin has no hits and is not listed as a known zero. Run ``make test coverage``. Any other goal, including the mutant builds, builds the benches without coverage unless you give ``COVERAGE=1``, and ``make run-NAME`` builds with coverage so that a single run refreshes its own data. You can name several runs in one command (``make -j3 run-top_e2e run-top_phase run-top_smoke``), and each bench that they use is built once before its runs start.
 
-Only the RTL counts. ``dv/coverage/coverage.vlt`` turns line coverage off in the testbenches and in ``rtl/sim`` (covergroups there still count), and the report leaves out any other point outside ``rtl``. The coverage build also splits generated functions at 500 statements, because the function that registers the design's coverage points is otherwise too large for gcc to compile in reasonable time. The counting is as follows.
+Only the RTL counts. ``dv/coverage/coverage.vlt`` turns line coverage off in the testbenches and in ``rtl/sim`` (covergroups there still count), and the report leaves out any other point outside ``rtl``. The coverage build also splits generated functions at 500 statements, because the function that registers the design's coverage points is otherwise too large for gcc to compile in reasonable time. The benches are compiled at -O1, except that ``tb_top`` compiles the code that runs every cycle at -O2 and ``tb_servo`` compiles all of its code at -O2. For ``tb_top`` this gave the same log and the same coverage data as -O1, bit for bit, and took ``top_servo_lock_max`` from 1,280 s to 1,046 s, with both binaries run side by side on a loaded 8-core machine (``make run-top_servo_lock_max``). The build took as long as at -O1 (183 s against 189 s from an empty compiler cache with ``BUILD_JOBS=2``), while -O2 for all of the bench's code took 298 s and gave slower runs than -O2 for the per-cycle code alone. The counting is as follows.
 
 .. list-table::
    :header-rows: 1
@@ -478,7 +478,7 @@ The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COM
      - 16
      - 108
      - pass
-     - 273 to 617 s
+     - 83 to 90 s (273 to 617 s with bmc3 alone)
    * - ``pc_queue``
      - 64
      - 260
@@ -487,8 +487,8 @@ The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COM
    * - ``pc_buffer``
      - 16
      - 130
-     - pass. Beside a layout, a synthesis and three other proofs it reached step 123 when an old limit of 900 s stopped it
-     - 393 to 1,491 s
+     - pass. With bmc3 alone, beside a layout, a synthesis and three other proofs, it reached step 123 when an old limit of 900 s stopped it
+     - 199 to 258 s (393 to 1,491 s with bmc3 alone)
    * - ``reach_pc_output``
      - 16
      - 200
@@ -510,7 +510,7 @@ The pulse compressor is proved at a transform of 16 or 64 points, which ``JD_COM
      - undecided, base case passed, induction step stopped by the 480 s limit (abc pdr on the same harness reached frame 21 in about a minute without closing and was stopped by hand)
      - 480 s
 
-The ``reach`` tasks hold a deliberately false assertion each, which shows that the depth of its proof reaches the case: the last bin of a pulse leaving (step 97, within the 108 steps of ``pc_latency``), three pulses in the event queue (step 196, within the 260 steps of ``pc_queue``) and a read of the watched pair after its write (step 93, within the 130 steps of ``pc_buffer``). The shorter times were taken with one other proof or one simulation beside it, and the longest within continuous-integration runs, where every core is busy. ``pc_latency`` has a limit of 1,800 s and ``pc_buffer`` one of 3,600 s, at least twice the longest time seen, and at depth 112 ``pc_latency`` had not finished when a limit of 480 s stopped it.
+The ``reach`` tasks hold a deliberately false assertion each, which shows that the depth of its proof reaches the case: the last bin of a pulse leaving (step 97, within the 108 steps of ``pc_latency``), three pulses in the event queue (step 196, within the 260 steps of ``pc_queue``) and a read of the watched pair after its write (step 93, within the 130 steps of ``pc_buffer``). The shorter times were taken with one other proof or one simulation beside it, and the longest within continuous-integration runs, where every core is busy. ``pc_latency`` and ``pc_buffer`` merge sequentially equivalent registers (ABC's ``scorr``) and rewrite the logic (``dc2``) before ``bmc3``, which reach the same depths. Run one after the other on the same loaded machine, ``pc_buffer`` took 199 s that way and 1,155 s with bmc3 alone, and ``pc_latency`` 83 s and 459 s. With the same two steps, ``reach_pc_output`` and ``reach_pc_pair`` still failed at steps 97 and 93, and the trace of ``reach_pc_pair`` replayed on the unreduced model. The other tasks keep bmc3 alone. ``pc_latency`` has a limit of 1,800 s and ``pc_buffer`` one of 3,600 s, at least twice the longest time seen, and at depth 112 ``pc_latency`` had not finished when a limit of 480 s stopped it.
 
 Mutants
 -------
