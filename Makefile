@@ -51,7 +51,7 @@ endif
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test coverage model formal synth pnr pnr-summary gate-reset gate-smoke gate-e2e mutants clean"
+	@echo "targets: lint elab test coverage model formal synth pnr pnr-summary gate-reset gate-smoke gate-e2e gate-chirp mutants clean"
 	@echo "runs: make run-NAME, for example make -j2 run-top_smoke run-regs_top"
 	@echo "coverage: merge and report the coverage data of the last make test (make test coverage)"
 
@@ -188,7 +188,7 @@ pnr:
 	bash syn/flow.sh pnr $(BUILD)/syn
 
 # Summarize the unit layouts and simulate the netlist of make synth
-.PHONY: pnr-summary gate-reset gate-smoke gate-e2e
+.PHONY: pnr-summary gate-reset gate-smoke gate-e2e gate-chirp
 GATE_NETLIST := $(BUILD)/syn/jd_top/results/asap7/jd_top/base/1_2_yosys.v
 
 pnr-summary:
@@ -202,6 +202,9 @@ gate-smoke:
 
 gate-e2e:
 	bash syn/gate.sh e2e $(GATE_NETLIST) $(BUILD)/gate/smoke
+
+gate-chirp:
+	bash syn/gate.sh chirp $(GATE_NETLIST) $(BUILD)/gate/smoke
 
 clean:
 	rm -rf $(BUILD)

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level simulation of the synthesized jd_top
 set -euo pipefail
-check=${1:?usage: gate.sh reset|smoke|e2e NETLIST OUTPUT_DIR}
+check=${1:?usage: gate.sh reset|smoke|e2e|chirp NETLIST OUTPUT_DIR}
 netlist=$(realpath -m "${2:?netlist missing}")
 out=$(realpath -m "${3:?output folder missing}")
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -42,23 +42,24 @@ case $check in
     finish "$out/reset.log"
     ;;
   smoke)
-    # Replace every cell instance by the logic of its liberty function and keep the design modules. Verilator
-    # spends more than an hour deciding the inlining of several hundred thousand cell instances.
-    echo "== gate: Yosys inlines the liberty cell functions into the netlist"
+    # Write every cell instance as its liberty function, one expression per output, and keep the design modules.
+    # Verilator spends more than an hour deciding the inlining of several hundred thousand cell instances, and a
+    # Yosys flatten, which writes each function as two-input gates, doubles its memory.
+    echo "== gate: Yosys reads the liberty cell functions"
     rm -f "$out/netlist.sha1"
     script=""
     for lib in "${liberty[@]}"; do
       script+="read_liberty -ignore_miss_func $lib; "
     done
-    script+="write_verilog -noattr $out/liberty_cells.v; read_verilog -sv -lib $(echo rtl/sim/*.sv); "
-    script+="read_verilog $netlist; hierarchy -check -top jd_top; setattr -mod -set keep_hierarchy 1 jd_*; "
-    script+="flatten; opt_clean -purge; write_verilog -noattr $out/jd_top_cells.v"
+    script+="write_verilog -noattr $out/liberty_cells.v"
     yosys -q -l "$out/cells.log" -p "$script" > /dev/null \
       || { tail -20 "$out/cells.log"; echo "gate smoke: Yosys FAIL"; exit 1; }
+    echo "== gate: cell functions written into the netlist"
+    python3 dv/gate/gate_inline.py "$out/liberty_cells.v" "$netlist" "$out/jd_top_cells.v" "$out/liberty_cells_lib.v" \
+      || { echo "gate smoke: cell functions FAIL"; exit 1; }
 
-    # Compare every cell type of the netlist between its liberty function and the PDK model in Icarus
+    # Compare every cell type of the netlist, in the form written into it, with the PDK model in Icarus
     echo "== gate: liberty cells against the PDK cell models"
-    sed -E 's/^module (\w+_ASAP7_75t_R)\(/module \1_lib(/' "$out/liberty_cells.v" > "$out/liberty_cells_lib.v"
     python3 syn/gate_cells.py "$out/liberty_cells_lib.v" "$netlist" "$out/tb_gate_cells.v"
     iverilog -g2012 -o "$out/tb_gate_cells.vvp" -s tb_gate_cells "$out/tb_gate_cells.v" "$out/liberty_cells_lib.v" \
       "${libs[@]}" > "$out/cells_build.log" 2>&1 \
@@ -88,16 +89,21 @@ case $check in
       +dump_dir="$out/smoke" > "$out/smoke.log" 2>&1 || true
     finish "$out/smoke.log"
     ;;
-  e2e)
-    # Run top_e2e on the bench that the smoke check built from the same netlist
+  e2e | chirp)
+    # Run a longer test on the bench that the smoke check built from the same netlist
     if [ ! -x "$out/obj/Vgate_top" ] || [ "$(sha1sum "$netlist" | cut -d' ' -f1)" != "$(cat "$out/netlist.sha1")" ]; then
-      echo "gate e2e: no bench of this netlist in $out, run make gate-smoke first"
+      echo "gate $check: no bench of this netlist in $out, run make gate-smoke first"
       exit 1
     fi
-    echo "== gate: top_e2e on the netlist"
-    "$out/obj/Vgate_top" +verilator+rand+reset+2 +verilator+seed+7 +seed=2 +test=e2e +max_cycles=400000 \
-      +dump_dir="$out/e2e" > "$out/e2e.log" 2>&1 || true
-    finish "$out/e2e.log"
+    if [ "$check" = e2e ]; then
+      args=(+seed=2 +test=e2e +max_cycles=400000)
+    else
+      args=(+seed=84 +test=chirp_points +max_cycles=150000)
+    fi
+    echo "== gate: ${args[1]#+test=} on the netlist"
+    "$out/obj/Vgate_top" +verilator+rand+reset+2 +verilator+seed+7 "${args[@]}" +dump_dir="$out/$check" \
+      > "$out/$check.log" 2>&1 || true
+    finish "$out/$check.log"
     ;;
   *)
     echo "gate: unknown check $check"
