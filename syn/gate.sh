@@ -98,7 +98,7 @@ case $check in
     if [ "$check" = e2e ]; then
       args=(+seed=2 +test=e2e +max_cycles=400000)
     else
-      args=(+seed=84 +test=chirp_points +max_cycles=150000)
+      args=(+seed=81 +test=chirp_smoke +max_cycles=150000)
     fi
     echo "== gate: ${args[1]#+test=} on the netlist"
     "$out/obj/Vgate_top" +verilator+rand+reset+2 +verilator+seed+7 "${args[@]}" +dump_dir="$out/$check" \

@@ -19,6 +19,7 @@ Command                                     Result
 ``make gate-reset``                         The synthesized ``jd_top`` in Icarus, from an unknown state
 ``make gate-smoke``                         The synthesized ``jd_top`` in ``tb_top``, test ``top_smoke``
 ``make gate-e2e``                           Test ``top_e2e`` on the bench that ``make gate-smoke`` built
+``make gate-chirp``                         Test ``chirp_smoke`` on the bench that ``make gate-smoke`` built
 ==========================================  ===============================================================
 
 ``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing. The timing steps print STA-1140 warnings, because both corners read the fakeram libraries, and STA-1111 warnings, which the Checks not run section explains.
@@ -295,27 +296,57 @@ The checks take the netlist that ``make synth`` writes (``1_2_yosys.v``, the las
 
 ``make gate-reset`` builds ``dv/gate/tb_gate_reset.sv`` around the netlist and the PDK's RVT cell models in Icarus, where every flip-flop and macro word starts unknown. It holds ``rst_ni`` low for 20 cycles and expects every VALID, ``pready_o``, ``launch_ser_o`` and ``pps_out_ser_o`` to be 0 from the first clock edge on. It then releases reset and checks after each of the next 400 cycles that no control output is unknown. The control outputs are ``pready_o``, ``pslverr_o``, every AXI4 VALID and READY that the block drives, ``m_axis_tvalid_o``, ``irq_o``, the three DAC pins, ``launch_ser_o`` and ``pps_out_ser_o``. Last, ``pready_o`` must be high. The check was also run on a copy of the netlist in which the reset synchronizer's two flip-flops had their reset input tied off, as a deliberate test fault, and it failed there with every control output unknown from the first cycle.
 
-``make gate-smoke`` builds ``tb_top`` around the netlist in Verilator and runs ``top_smoke`` with the arguments of ``make test``. It starts from random initial state, as the RTL runs do. The bench names no signal inside ``jd_top``, so only the RTL file list, the time base's bound assertions and the coverage monitors are left out (``dv/builds/gate_top.f``). ``make gate-e2e`` runs ``top_e2e``, also with the arguments of ``make test``, on the bench that ``make gate-smoke`` built, and refuses to run when that bench was built from another netlist. Both tests check as they do on the RTL, and ``top_e2e`` compares the traces, written records and phase steps of its pulses with the reference model.
+``make gate-smoke`` builds ``tb_top`` around the netlist in Verilator and runs ``top_smoke`` with the arguments of ``make test``. It starts from random initial state, as the RTL runs do. The bench names no signal inside ``jd_top``, so only the RTL file list, the time base's bound assertions and the coverage monitors are left out (``dv/builds/gate_top.f``). ``make gate-e2e`` runs ``top_e2e`` and ``make gate-chirp`` runs ``chirp_smoke``, each with the arguments of ``make test``, on the bench that ``make gate-smoke`` built, and both refuse to run when that bench was built from another netlist. Every test checks as it does on the RTL. ``top_e2e`` compares the traces, written records and phase steps of its pulses with the reference model. ``chirp_smoke`` sends four chirp-mode pulses of 1,024 bins with a 64-bin chirp and a strain tone through the compressor and compares every trace sample, header field, trailer count, written record and launch edge with the model. It and ``chirp_points`` are the shortest chirp-mode runs of ``dv/mk/chirp.mk`` (about 53,400 cycles each), and it compares more values, because every trace sample that ``chirp_points`` expects is the invalid code.
 
-Verilator does not take the netlist with the PDK's Verilog cell models in reasonable time. It weighs the inlining of every cell instance against all other instances of the same cell, which for 385,816 instances had not finished after more than an hour. Yosys therefore first replaces every cell instance by the logic of its function in the PDK's RVT liberty files at the typical corner, and keeps the design modules and the fakeram macros as they are. What Verilator builds is thus the synthesized netlist with the cell functions inlined by Yosys, not the PDK's Verilog cell models. To show that the two agree, an Icarus bench compares every cell type of the netlist between its liberty function and its PDK model before the build, with no difference allowed in four-state values. A gate gets every input word, and a flip-flop gets 4,000 random steps of clock, data, reset and set. The bench reports a deliberate test fault planted in a copy of the liberty cells, in an AND2 or in the asynchronous reset of a flip-flop. Verilator is a two-state simulator, so the unknown values of the PDK models are checked by ``make gate-reset`` only.
+Verilator does not take the netlist with the PDK's Verilog cell models in reasonable time. It weighs the inlining of every cell instance against all other instances of the same cell, which for 385,816 instances had not finished after more than an hour. ``dv/gate/gate_inline.py`` therefore writes every cell instance in place as its function from the PDK's RVT liberty files at the typical corner, which Yosys reads. A gate becomes one continuous assignment per output, and a flip-flop one always block with the clock, asynchronous reset and set and the priority of its liberty model. No cell is left out or merged with another, and the design modules and the fakeram macros stay as they are. What Verilator builds is thus the synthesized netlist with the liberty cell functions written in, not the PDK's Verilog cell models. To show that the two agree, an Icarus bench compares every cell type of the netlist, in the form written into the netlist, with its PDK model before the build, with no difference allowed in four-state values. A gate gets every input word, and a flip-flop gets 4,000 random steps of clock, data, reset and set. The bench reports a deliberate test fault planted in a copy of the liberty cells, in an AND2 or in the asynchronous reset of a flip-flop. Verilator is a two-state simulator, so the unknown values of the PDK models are checked by ``make gate-reset`` only.
 
-The Verilator run writes about 290 MB of C++, which is compiled without optimization, file by file, after Verilator has exited, so that the two do not hold memory at the same time. ``JOBS`` sets the parallel compile jobs.
+Up to release 1.0 a Yosys ``flatten`` wrote the cell functions into the netlist. It writes each function as a chain of two-input gates with a net between each pair, and on the 1,033,733-cell netlist of release 1.1 Verilator had reached 16 GB after 17 minutes with that form, before its C++ output, when the build was stopped. One expression per output halves Verilator's memory, and no Verilator option came near that. The table gives the peak resident memory of Verilator alone with the options of ``make gate-smoke`` (``-O1 --output-split 50000``), changed as each row says. The half-band rows build the second half-band filter (21,487 cells) of the same netlist alone, without the testbench, and the last two rows are the build of ``make gate-smoke`` on that netlist.
 
-===================  ===================================  ==============================================================
-Target               Netlist                              Result
-===================  ===================================  ==============================================================
-``make gate-reset``  First whole-design synthesis         Passed, 0 errors in 20 + 400 cycles
-``make gate-reset``  Second whole-design synthesis        Passed, 0 errors in 20 + 400 cycles
-``make gate-smoke``  Second whole-design synthesis        Passed, 72 cell types equal to the PDK models, ``top_smoke`` passed
-``make gate-e2e``    Second whole-design synthesis        Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
-``make gate-reset``  Release                              Passed, 0 errors in 20 + 400 cycles
-``make gate-smoke``  Release                              Passed, 67 cell types equal to the PDK models, ``top_smoke`` passed
-``make gate-e2e``    Release                              Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
-===================  ===================================  ==============================================================
+=========================  ====================================  ======================  ===========  =================
+Netlist form               Verilator options                     Design                  Peak memory  Time
+=========================  ====================================  ======================  ===========  =================
+Yosys ``flatten``          as ``make gate-smoke``                Second half-band        356 MB       20 s
+Yosys ``flatten``          ``-fno-dfg``                          Second half-band        322 MB       17 s
+Yosys ``flatten``          ``-O0``                               Second half-band        395 MB       19 s
+Yosys ``flatten``          ``-O0 -fno-dfg``                      Second half-band        395 MB       20 s
+Yosys ``flatten``          ``-fno-gate``                         Second half-band        356 MB       23 s
+Yosys ``flatten``          ``--x-assign fast --x-initial fast``  Second half-band        356 MB       19 s
+Yosys ``flatten``          ``--output-split 5000``               Second half-band        356 MB       19 s
+One expression per output  as ``make gate-smoke``                Second half-band        188 MB       13 s
+One expression per output  ``-fno-dfg``                          Second half-band        188 MB       11 s
+Same, nets renamed short   as ``make gate-smoke``                Second half-band        184 MB       14 s
+Yosys ``flatten``          as ``make gate-smoke``                ``tb_top`` and netlist  over 16 GB   stopped at 17 min
+One expression per output  as ``make gate-smoke``                ``tb_top`` and netlist  8.1 GB       14 min 33 s
+=========================  ====================================  ======================  ===========  =================
 
-The release rows were run on the netlist of the release's ``make synth`` with the release's testbenches. ``make gate-reset`` took 3 min 33 s and ``make gate-smoke JOBS=2`` 16 min 49 s at a peak of 6.3 GB, beside a layout. In an earlier run of the same steps, Yosys took 2 min 33 s (4.0 GB), the cell comparison 16 s, Verilator 7 min 1 s (6.2 GB) and the C++ compile 6 min 21 s. ``top_smoke`` itself is short. It resets the block and runs 37 cycles of register accesses. It checks the ID, version and status registers after reset, an interrupt enable written and read back, and PSLVERR on a write to a read-only register, with the memory checker, scoreboard and stream parser at zero errors, but it sends no pulse through the sample path.
+Verilator holds the parsed netlist to the end, and parsing alone took 4.9 GB of the 8.1 GB, so options that change later steps save little. Hierarchical Verilation (``--hierarchical`` with each multiplier and chirp lane of the chirp generator as a block) did not lower the peak either, because Verilator first parses the whole design in one process before it builds the blocks: 191 MB against 190 MB for the chirp generator alone. ``make gate-smoke`` therefore keeps its options and takes the netlist in the new form. The Verilator run writes about 1 GB of C++, which is compiled without optimization, file by file, after Verilator has exited, so that the two do not hold memory at the same time. ``JOBS`` sets the parallel compile jobs, and at ``JOBS=2`` the compile took 8 min 50 s at a peak of 1.5 GB for one compiler process.
+
+===================  =============================  =====================================================================
+Target               Netlist                        Result
+===================  =============================  =====================================================================
+``make gate-reset``  First whole-design synthesis   Passed, 0 errors in 20 + 400 cycles
+``make gate-reset``  Second whole-design synthesis  Passed, 0 errors in 20 + 400 cycles
+``make gate-smoke``  Second whole-design synthesis  Passed, 72 cell types equal to the PDK models, ``top_smoke`` passed
+``make gate-e2e``    Second whole-design synthesis  Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
+``make gate-reset``  Release 1.0                    Passed, 0 errors in 20 + 400 cycles
+``make gate-smoke``  Release 1.0                    Passed, 67 cell types equal to the PDK models, ``top_smoke`` passed
+``make gate-e2e``    Release 1.0                    Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
+``make gate-reset``  Release 1.1, first synthesis   Passed, 0 errors in 20 + 400 cycles
+``make gate-reset``  Release 1.1, second synthesis  Not run to the end. The Icarus build stopped at the 9 GB memory limit
+``make gate-smoke``  Release 1.1, second synthesis  Passed, 75 cell types equal to the PDK models, ``top_smoke`` passed
+``make gate-e2e``    Release 1.1, second synthesis  Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
+``make gate-chirp``  Release 1.1, second synthesis  Passed, ``chirp_smoke`` with 53,421 cycles, 4 traces, the same figures as on the RTL
+===================  =============================  =====================================================================
+
+The release 1.0 rows were run on the netlist of that release's ``make synth`` with its testbenches. ``make gate-reset`` took 3 min 33 s and ``make gate-smoke JOBS=2`` 16 min 49 s at a peak of 6.3 GB, beside a layout. In an earlier run of the same steps, Yosys took 2 min 33 s (4.0 GB), the cell comparison 16 s, Verilator 7 min 1 s (6.2 GB) and the C++ compile 6 min 21 s. ``top_smoke`` itself is short. It resets the block and runs 37 cycles of register accesses. It checks the ID, version and status registers after reset, an interrupt enable written and read back, and PSLVERR on a write to a read-only register, with the memory checker, scoreboard and stream parser at zero errors, but it sends no pulse through the sample path.
 
 ``top_e2e`` carries six pulses of 2,048 bins from the ADC samples through the memory to the trace stream. ``make gate-e2e`` took 5 min 11 s, and the trace summary and phase-step errors (RMS 0.1754 mrad, peak 1.3104 mrad) are those of the RTL run of ``make test``.
+
+The release 1.1 rows were run with the testbenches of that release. The first synthesis is the release's first whole-design run of ``make synth`` (1,033,733 cells), on the RTL just before the compressor took its cycle parity from the capture. The second was made later on the RTL before the scheduler folded the launch descriptor's second one stage earlier, and its netlist has 1,033,577 standard cells of 75 types and 26 macros. On it, ``make gate-smoke JOBS=2`` passed in 23 min 32 s at a peak of 8.1 GB, beside a layout and another synthesis. Reading the liberty files, writing the cell functions into the netlist and the cell comparison took 13 s together, Verilator 12 min 36 s (8.1 GB, 1.0 GB of C++) and the C++ compile 10 min 52 s. ``make gate-e2e`` took 11 min 47 s and ``make gate-chirp`` 10 min 12 s, each below 100 MB and beside the other. The logs of ``top_e2e`` and ``chirp_smoke`` equal those of the RTL runs line for line, apart from Verilator's closing report, so the traces, records and phase-step errors (``top_e2e`` RMS 0.1754 mrad, peak 1.3104 mrad) are those of the RTL. ``chirp_points`` was also run on that bench before ``make gate-chirp`` took ``chirp_smoke``, and it passed in 10 min 8 s with the log of the RTL run (24 of 24 peaks on their own bin).
+
+``make gate-reset`` on the second synthesis stopped in the Icarus build with an allocation failure at the 9 GB memory limit that it was given beside the layout, after 1 min 7 s. The same Icarus build of the second half-band alone with the PDK cell models took 269 MB for 21,487 cells, which scales to about 13 GB for the whole netlist, so the check needs a machine with no layout beside it and was not run again. The passing run on the first synthesis took 5 min 38 s.
+
+On the first synthesis of release 1.1 the commands of ``syn/gate.sh`` were run one at a time with the netlist in the new form, before the targets were run on the second. Verilator took 14 min 33 s at 8.1 GB, the C++ compile 8 min 50 s at ``JOBS=2``, and ``top_smoke``, ``top_e2e`` (10 min 9 s) and ``chirp_points`` (8 min 52 s) passed with the logs of the RTL runs of the same tests.
 
 Earlier runs
 ~~~~~~~~~~~~
