@@ -319,7 +319,7 @@ Yosys ``flatten``          as ``make gate-smoke``                ``tb_top`` and 
 One expression per output  as ``make gate-smoke``                ``tb_top`` and netlist  8.1 GB       14 min 33 s
 =========================  ====================================  ======================  ===========  =================
 
-Verilator holds the parsed netlist to the end, and parsing alone took 4.9 GB of the 8.1 GB, so options that change later steps save little. Hierarchical Verilation (``--hierarchical`` with each multiplier and chirp lane of the chirp generator as a block) did not lower the peak either, because Verilator first parses the whole design in one process before it builds the blocks: 191 MB against 190 MB for the chirp generator alone. ``make gate-smoke`` therefore keeps its options and takes the netlist in the new form. The Verilator run writes about 1 GB of C++, which is compiled without optimization, file by file, after Verilator has exited, so that the two do not hold memory at the same time. ``JOBS`` sets the parallel compile jobs, and at ``JOBS=2`` the compile took 8 min 50 s at a peak of 1.5 GB for one compiler process.
+Verilator's memory hardly fell in the run after parsing, which alone took 4.9 GB of the 8.1 GB, so options that change later steps save little. Hierarchical Verilation (``--hierarchical`` with each multiplier and chirp lane of the chirp generator as a block) did not lower the peak either, because Verilator first parses the whole design in one process before it builds the blocks: 191 MB against 190 MB for the chirp generator alone. ``make gate-smoke`` therefore keeps its options and takes the netlist in the new form. The Verilator run writes about 1 GB of C++, which is compiled without optimization, file by file, after Verilator has exited, so that the two do not hold memory at the same time. ``JOBS`` sets the parallel compile jobs, and at ``JOBS=2`` the compile took 8 min 50 s at a peak of 1.5 GB for one compiler process.
 
 ===================  =============================  =====================================================================
 Target               Netlist                        Result
