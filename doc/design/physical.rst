@@ -300,7 +300,7 @@ The checks take the netlist that ``make synth`` writes (``1_2_yosys.v``, the las
 
 Verilator does not take the netlist with the PDK's Verilog cell models in reasonable time. It weighs the inlining of every cell instance against all other instances of the same cell, which for 385,816 instances had not finished after more than an hour. ``dv/gate/gate_inline.py`` therefore writes every cell instance in place as its function from the PDK's RVT liberty files at the typical corner, which Yosys reads. A gate becomes one continuous assignment per output, and a flip-flop one always block with the clock, asynchronous reset and set and the priority of its liberty model. No cell is left out or merged with another, and the design modules and the fakeram macros stay as they are. What Verilator builds is thus the synthesized netlist with the liberty cell functions written in, not the PDK's Verilog cell models. To show that the two agree, an Icarus bench compares every cell type of the netlist, in the form written into the netlist, with its PDK model before the build, with no difference allowed in four-state values. A gate gets every input word, and a flip-flop gets 4,000 random steps of clock, data, reset and set. The bench reports a deliberate test fault planted in a copy of the liberty cells, in an AND2 or in the asynchronous reset of a flip-flop. Verilator is a two-state simulator, so the unknown values of the PDK models are checked by ``make gate-reset`` only.
 
-Up to release 1.0 a Yosys ``flatten`` wrote the cell functions into the netlist. It writes each function as a chain of two-input gates with a net between each pair, and on the 1,033,733-cell netlist of release 1.1 Verilator had reached 16 GB after 17 minutes with that form, before its C++ output, when the build was stopped. One expression per output halves Verilator's memory, and no Verilator option came near that. The table gives the peak resident memory of Verilator alone with the options of ``make gate-smoke`` (``-O1 --output-split 50000``), changed as each row says. The half-band rows build the second half-band filter (21,487 cells) of the same netlist alone, without the testbench, and the last two rows are the build of ``make gate-smoke`` on that netlist.
+Up to release 1.0 a Yosys ``flatten`` wrote the cell functions into the netlist. It writes each function as a chain of two-input gates with a net between each pair, and on the 1,033,733-cell netlist of release 1.1 Verilator had reached 16 GB after 17 minutes with that form, before its C++ output, when the build was stopped. One expression per output halves Verilator's memory, and no Verilator option came near that. The table gives the peak resident memory of Verilator alone with the options of ``make gate-smoke`` (``-O1 --output-split 50000``), changed as each row says. The half-band rows build the second half-band filter (21,487 cells) of the same netlist alone, without the testbench, and the last two rows are the Verilator step of ``make gate-smoke`` on that netlist, the second run with the script's commands by hand. On the second netlist of release 1.1, ``make gate-smoke`` itself took 8.1 GB in that step.
 
 =========================  ====================================  ======================  ===========  =================
 Netlist form               Verilator options                     Design                  Peak memory  Time
