@@ -138,18 +138,41 @@ Synthesis of the whole design
 
 ``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken on the synthesized netlist with an ideal clock and without wire parasitics, so it is an early figure and not a sign-off result. Slacks are in picoseconds, and a negative slack fails.
 
-The run of ``make synth`` on release 1.1, with the compressor, took 63 min on two threads beside a layout and other jobs, at a peak of 4.6 GB. It has 1,033,733 cells and 193,738 um2, of which the compressor has 602,000 cells and 62 % of the area. It was run on the RTL just before the compressor took its cycle parity from the capture, which differs by one register of the compressor and one output of the capture.
+The run of ``make synth`` on release 1.1, with the compressor, took 63 min on two threads beside a layout and other jobs, at a peak of 4.6 GB. It has 1,034,914 cells and 193,961 um2, of which the compressor has 603,401 cells and 62 % of the area.
 
 =========  ===========  ===================
 Check      Worst slack  Failing endpoints
 =========  ===========  ===================
-WC setup   -12.2 ps     2
+WC setup   +122.6 ps    0
 WC hold    +47.9 ps     0
-BC setup   +966.7 ps    0
+BC setup   +1,032.7 ps  0
 BC hold    -1.9 ps      2,618
 =========  ===========  ===================
 
-Both failing setup endpoints are bits 31 and 32 of the scheduler's ``step1_check_q``, on a path from ``arm_count_q`` through the step notice and a carry chain. The scheduler alone had met +149.7 ps in an earlier run of the same RTL, so the mapping of that path differs between the two runs. Every failing hold endpoint is a ``wd_in`` pin of a macro, as in release 1.0. Of the 40 worst setup endpoints, 35 are in the scheduler and 5 in the time base, and none is in the compressor.
+The worst setup paths end at the scheduler's grid index (``index_q``) and launch offset (``desc_offset_q``). The release needed three runs. The first, on the RTL before the compressor took its cycle parity from the capture, missed WC setup by 12.2 ps at bits 31 and 32 of the scheduler's ``step1_check_q``, on a path from ``arm_count_q`` through the step notice and a carry chain, which the scheduler alone had met by 149.7 ps. The choice between the held and the fresh step notice was moved behind the first-stage adds. The second run then missed by 24.4 ps at two seconds bits of ``launch_desc_o``, from ``desc_ns_q`` through the comparison with one second into the seconds increment, so the descriptor now registers the sum less one second in the nanosecond stage (see Timing design). Both changes passed every scheduler and time base run. In the first run every failing hold endpoint was listed from the synthesized database, and every one was a ``wd_in`` pin of a macro, as in release 1.0. The later runs fail hold on the same number of endpoints with the same total of -4,684.4 ps, but their endpoints were not listed.
+
+==============================  ========
+Unit                            Cells
+==============================  ========
+jd_pulse_compress               603,401
+jd_dc_mf                        143,201
+jd_phase_demod                  41,646
+jd_state_streamer               37,824
+jd_control                      28,987
+jd_chirp_gen                    23,935
+jd_dc_mixer                     23,063
+jd_pulse_scheduler              22,282
+jd_pps_servo                    21,758
+jd_dc_hb2                       21,487
+jd_time_base                    18,742
+jd_dc_hb1                       13,957
+jd_gauge_filter                 12,301
+jd_trace_packer                 10,876
+jd_adc_capture                  10,821
+top level and wrappers          633
+==============================  ========
+
+The compressor's cells split into the inverse engines (157,007 and 156,977), the forward engines (119,495 and 119,453), the spectral products (19,620 each), the block former (3,440), the output buffer (2,716), the event queue (1,623), the flags (718) and its own logic (2,730). The counts are summed over the netlist's module hierarchy.
 
 The run of ``make synth`` on release 1.0, with the constraints described above, took 22 min 39 s on two threads beside a layout, at a peak of 2.0 GB. It has 386,844 cells, including 7 macros. An earlier run of the same RTL under the earlier input hold rule gave the same cell count and slacks.
 
