@@ -67,13 +67,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 # Floorplan and placement
-# The compressor's small modules get a larger core than their cells need, because the event queue and
-# output stage have more pins than a core of their size can place, and the tall fakeram macros do not
-# fit in a square core sized for the other modules' few cells.
+# The compressor's small modules get a larger core than their cells need, because the event queue has
+# more pins than a core of its size can place, and the tall fakeram macros do not fit in a square
+# core sized for the other modules' few cells.
 ifeq ($(DESIGN_NICKNAME),jd_pc_events)
 export CORE_UTILIZATION ?= 8
-else ifeq ($(DESIGN_NICKNAME),jd_pc_output)
-export CORE_UTILIZATION ?= 5
 else ifeq ($(DESIGN_NICKNAME),jd_pc_flags)
 export CORE_UTILIZATION ?= 20
 else ifeq ($(DESIGN_NICKNAME),jd_pc_outbuf)
