@@ -248,9 +248,29 @@ jd_pulse_scheduler         release       yes     0    +42.7     +55.5    +793.4 
 jd_control                 release       yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met       not kept
 =========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========  ========
 
-In this table "release" is release 1.0. Release 1.1 changed the capture unit, the mixer, the matched filter, the trace packer, the time base, the scheduler and the control unit, so their layouts above are of the earlier RTL, and its new units (the chirp generator and the pulse compressor) have no layout yet. The PPS servo, whose RTL release 1.1 keeps, was laid out again under the current constraints as ``jd_pps_servo (2)``, on two threads beside other jobs, in 2 h 21 min. Every unit and reduced layout has a layout of release 1.0 that met every check, with every net routed and no DRC violation. The gauge filter and the matched filter at 8 taps missed hold at BC by a few picoseconds at their first attempt and met at their second, with a wider hold margin. The state streamer's first attempt stopped in clock tree synthesis, and its second met every check.
+In this table "release" is release 1.0. Release 1.1 changed the capture unit, the mixer, the matched filter, the trace packer, the time base, the scheduler and the control unit, so their layouts above are of the earlier RTL. The layouts of release 1.1 follow in their own table. The PPS servo, whose RTL release 1.1 keeps, was laid out again under the current constraints as ``jd_pps_servo (2)``, on two threads beside other jobs, in 2 h 21 min. Every unit and reduced layout has a layout of release 1.0 that met every check, with every net routed and no DRC violation. The gauge filter and the matched filter at 8 taps missed hold at BC by a few picoseconds at their first attempt and met at their second, with a wider hold margin. The state streamer's first attempt stopped in clock tree synthesis, and its second met every check.
 
 Capture (2), the state streamer (2), both matched filter layouts, the trace packer (2), the time base (3) and the mixer (2) count the minimum input delay from a flip-flop clock pin, as the Constraints section describes. The other layouts were made with the stricter rule before it. The mixer (1), both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the release's RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer (1) 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too. On six threads with no other job, capture (2) took 13 min 50 s at a peak of 4.8 GB, the trace packer (2) 22 min 20 s at 6.5 GB, of which 12 min was detailed routing, the time base (3) 29 min 46 s at 7.6 GB and the mixer (2) 33 min 19 s at 8.4 GB. The mixer (2) needed 5 hold buffers and the other three none. The time base (3) and the mixer (2) were laid out again from the release so that ``make pnr-summary`` can print their rows.
+
+Layouts of release 1.1
+~~~~~~~~~~~~~~~~~~~~~~
+
+The layouts below were made under the current constraints, on four threads beside a synthesis, gate-level runs or another layout. In this table "release" is release 1.1. ``make pnr-keep`` copied the reports of every layout in it to ``syn/layouts``, so ``make pnr-summary`` prints each row from any clone, with the commit that the layout was started from.
+
+=========================  ==========  ===  ========  =======  ========  =======  ======  ======  ======  ========  =======
+Layout                     RTL         DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result  Time      Memory
+=========================  ==========  ===  ========  =======  ========  =======  ======  ======  ======  ========  =======
+jd_dc_hb1                  earlier     0    +270.7    +55.1    +881.1    +22.3    13,940  0       met     26 min    5.1 GB
+jd_dc_hb2                  earlier     0    +82.6     +53.5    +752.8    +21.9    22,774  0       met     43 min    7.9 GB
+jd_gauge_filter            same logic  0    +607.4    +52.8    +986.8    +8.4     14,402  1       met     28 min    5.5 GB
+jd_chirp_gen               release     0    +731.0    +61.1    +1,030.2  +29.0    23,454  0       met     31 min    7.8 GB
+jd_control                 release     0    +401.4    +62.2    +873.8    +26.3    36,198  0       met     68 min    11.2 GB
+jd_pulse_scheduler         release     0    +61.8     +53.7    +737.9    +21.9    27,120  0       met     43 min    8.6 GB
+jd_pc_output               release     0    +793.8    +86.9    +1,054.1  +39.7    1,456   0       met     5 min     1.8 GB
+jd_pc_hmem                 release     0    +573.3    +108.4   +925.6    +53.9    4,712   2       met     12 min    5.8 GB
+=========================  ==========  ===  ========  =======  ========  =======  ======  ======  ======  ========  =======
+
+Every layout was routed. Both half-bands were laid out before the carry-save stage of the downconverter's multiplier moved into its own module with an enable, which the compressor and the chirp generator share, so their logic is that of the release but their RTL is not. The gauge filter's files differ from the release only in package constants of the compressor. The control unit's detailed routing started from 10,519 violations, which its repair iterations brought to 0. An earlier layout of the control unit was stopped in the first repair iteration. The compressor's H memory holds its two 2048x39 macros, which are 166.6 um tall, in a core at 15 % utilization. The event queue's first layout stopped in pin placement, because its 1,680 pins did not fit on the perimeter of a core at 40 %, and the flags' first layout stopped in macro placement, because the 42 um macro did not fit in the core. ``syn/config.mk`` now gives each of them, the output buffer and the block former a lower utilization.
 
 The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow therefore repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
 
