@@ -268,6 +268,7 @@ jd_control                 release     0    +401.4    +62.2    +873.8    +26.3  
 jd_pulse_scheduler         release     0    +61.8     +53.7    +737.9    +21.9    27,120  0       met     43 min    8.6 GB
 jd_pc_output               release     0    +793.8    +86.9    +1,054.1  +39.7    1,456   0       met     5 min     1.8 GB
 jd_pc_hmem                 release     0    +573.3    +108.4   +925.6    +53.9    4,712   2       met     12 min    5.8 GB
+jd_pc_outbuf               release     0    +653.4    +73.1    +992.8    +12.3    4,584   1       met     9 min     3.2 GB
 =========================  ==========  ===  ========  =======  ========  =======  ======  ======  ======  ========  =======
 
 Every layout was routed. Both half-bands were laid out before the carry-save stage of the downconverter's multiplier moved into its own module with an enable, which the compressor and the chirp generator share, so their logic is that of the release but their RTL is not. The gauge filter's files differ from the release only in package constants of the compressor. The control unit's detailed routing started from 10,519 violations, which its repair iterations brought to 0. An earlier layout of the control unit was stopped in the first repair iteration. The compressor's H memory holds its two 2048x39 macros, which are 166.6 um tall, in a core at 15 % utilization. The event queue's first layout stopped in pin placement, because its 1,680 pins did not fit on the perimeter of a core at 40 %, and the flags' first layout stopped in macro placement, because the 42 um macro did not fit in the core. ``syn/config.mk`` now gives each of them, the output buffer and the block former a lower utilization.
