@@ -192,7 +192,7 @@ module jd_pulse_scheduler (
   logic [9:0] desc_whole_q;
   logic [ResidualWidth-1:0] desc_residual_q;
   logic [ResidualWidth-1:0] desc_residual2_q;
-  logic [NsWidth:0] desc_ns_q;
+  logic [NsWidth-1:0] desc_ns_q;
   logic [NsWidth:0] desc_ns_over_q;
   logic [2:0] lead_excess;
 
@@ -703,11 +703,10 @@ module jd_pulse_scheduler (
       desc_whole_q <= desc_offset_q[MultWidth-1:35];
       desc_residual_q <= (desc_rest_q[MultWidth-1:35] != '0) ? '1 : desc_rest_q[34:19];
 
-      desc_ns_q <= {1'b0, desc_time1_q.ns} + (NsWidth + 1)'(desc_whole_q)
-                   + (NsWidth + 1)'(desc_carry_q);
+      desc_ns_q <= desc_time1_q.ns + NsWidth'(desc_whole_q) + NsWidth'(desc_carry_q);
 
       // Fold the second here, so that the output stage only selects. The sign of the folded sum
-      // decides, because the sum stays below 2^30 + 2^10.
+      // decides, because the sum stays below 2^30.
       desc_ns_over_q <= {1'b0, desc_time1_q.ns} + (NsWidth + 1)'(desc_whole_q)
                         + (NsWidth + 1)'(desc_carry_q) - (NsWidth + 1)'(NsPerSecond);
     end
@@ -729,7 +728,7 @@ module jd_pulse_scheduler (
         launch_desc_o.ns  <= desc_ns_over_q[NsWidth-1:0];
         launch_desc_o.sec <= desc_time2_q.sec + 1'b1;
       end else begin
-        launch_desc_o.ns  <= desc_ns_q[NsWidth-1:0];
+        launch_desc_o.ns  <= desc_ns_q;
         launch_desc_o.sec <= desc_time2_q.sec;
       end
     end

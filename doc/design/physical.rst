@@ -149,7 +149,7 @@ BC setup   +1,032.7 ps  0
 BC hold    -1.9 ps      2,618
 =========  ===========  ===================
 
-The worst setup paths end at the scheduler's grid index (``index_q``) and launch offset (``desc_offset_q``). The release needed three runs. The first, on the RTL before the compressor took its cycle parity from the capture, missed WC setup by 12.2 ps at bits 31 and 32 of the scheduler's ``step1_check_q``, on a path from ``arm_count_q`` through the step notice and a carry chain, which the scheduler alone had met by 149.7 ps. The choice between the held and the fresh step notice was moved behind the first-stage adds. The second run then missed by 24.4 ps at two seconds bits of ``launch_desc_o``, from ``desc_ns_q`` through the comparison with one second into the seconds increment, so the descriptor now registers the sum less one second in the nanosecond stage (see Timing design). Both changes passed every scheduler and time base run. In the first run every failing hold endpoint was listed from the synthesized database, and every one was a ``wd_in`` pin of a macro, as in release 1.0. The later runs fail hold on the same number of endpoints with the same total of -4,684.4 ps, but their endpoints were not listed.
+The worst setup paths end at the scheduler's grid index (``index_q``) and launch offset (``desc_offset_q``). The release needed three runs. The first, on the RTL before the compressor took its cycle parity from the capture, missed WC setup by 12.2 ps at bits 31 and 32 of the scheduler's ``step1_check_q``, on a path from ``arm_count_q`` through the step notice and a carry chain, which the scheduler alone had met by 149.7 ps. The choice between the held and the fresh step notice was moved behind the first-stage adds. The second run then missed by 24.4 ps at two seconds bits of ``launch_desc_o``, from ``desc_ns_q`` through the comparison with one second into the seconds increment, so the descriptor now registers the sum less one second in the nanosecond stage (see Timing design). After the third run the descriptor's nanosecond register lost its top bit, which nothing read any more and which the third run's netlist does not contain, so that netlist is the release's logic. Both changes passed every scheduler and time base run. In the first run every failing hold endpoint was listed from the synthesized database, and every one was a ``wd_in`` pin of a macro, as in release 1.0. The later runs fail hold on the same number of endpoints with the same total of -4,684.4 ps, but their endpoints were not listed.
 
 ==============================  ========
 Unit                            Cells
@@ -265,13 +265,14 @@ jd_dc_hb2                  earlier     0    +82.6     +53.5    +752.8    +21.9  
 jd_gauge_filter            same logic  0    +607.4    +52.8    +986.8    +8.4     14,402  1       met     28 min    5.5 GB
 jd_chirp_gen               release     0    +731.0    +61.1    +1,030.2  +29.0    23,454  0       met     31 min    7.8 GB
 jd_control                 release     0    +401.4    +62.2    +873.8    +26.3    36,198  0       met     68 min    11.2 GB
-jd_pulse_scheduler         release     0    +61.8     +53.7    +737.9    +21.9    27,120  0       met     43 min    8.6 GB
+jd_pulse_scheduler         same logic  0    +61.8     +53.7    +737.9    +21.9    27,120  0       met     43 min    8.6 GB
 jd_pc_output               release     0    +793.8    +86.9    +1,054.1  +39.7    1,456   0       met     5 min     1.8 GB
 jd_pc_hmem                 release     0    +573.3    +108.4   +925.6    +53.9    4,712   2       met     12 min    5.8 GB
 jd_pc_outbuf               release     0    +653.4    +73.1    +992.8    +12.3    4,584   1       met     9 min     3.2 GB
+jd_pc_product              release     0    +430.6    +100.1   +879.9    +49.5    20,283  0       met     21 min    6.6 GB
 =========================  ==========  ===  ========  =======  ========  =======  ======  ======  ======  ========  =======
 
-Every layout was routed. Both half-bands were laid out before the carry-save stage of the downconverter's multiplier moved into its own module with an enable, which the compressor and the chirp generator share, so their logic is that of the release but their RTL is not. The gauge filter's files differ from the release only in package constants of the compressor. The control unit's detailed routing started from 10,519 violations, which its repair iterations brought to 0. An earlier layout of the control unit was stopped in the first repair iteration. The compressor's H memory holds its two 2048x39 macros, which are 166.6 um tall, in a core at 15 % utilization. The event queue's first layout stopped in pin placement, because its 1,680 pins did not fit on the perimeter of a core at 40 %, and the flags' first layout stopped in macro placement, because the 42 um macro did not fit in the core. ``syn/config.mk`` now gives each of them, the output buffer and the block former a lower utilization.
+Every layout was routed. Both half-bands were laid out before the carry-save stage of the downconverter's multiplier moved into its own module with an enable, which the compressor and the chirp generator share, so their logic is that of the release but their RTL is not. The gauge filter's files differ from the release only in package constants of the compressor, and the scheduler's only in the unread top bit of a register that synthesis removes. The control unit's detailed routing started from 10,519 violations, which its repair iterations brought to 0. An earlier layout of the control unit was stopped in the first repair iteration. The compressor's H memory holds its two 2048x39 macros, which are 166.6 um tall, in a core at 15 % utilization. The event queue's first layout stopped in pin placement, because its 1,680 pins did not fit on the perimeter of a core at 40 %, and the flags' first layout stopped in macro placement, because the 42 um macro did not fit in the core. ``syn/config.mk`` now gives each of them, the output buffer and the block former a lower utilization.
 
 The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow therefore repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
 
