@@ -379,6 +379,10 @@ Target               Netlist                        Result
 ``make gate-e2e``    Release 1.0                    Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
 ``make gate-reset``  Release 1.1, first synthesis   Passed, 0 errors in 20 + 400 cycles
 ``make gate-reset``  Release 1.1, second synthesis  Not run to the end. The Icarus build stopped at the 9 GB memory limit
+``make gate-reset``  Release 1.1, third synthesis   Passed, 0 errors in 20 + 400 cycles
+``make gate-smoke``  Release 1.1, third synthesis   Passed, 75 cell types equal to the PDK models, ``top_smoke`` passed
+``make gate-e2e``    Release 1.1, third synthesis   Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
+``make gate-chirp``  Release 1.1, third synthesis   Passed, ``chirp_smoke`` with 53,421 cycles, 4 traces, the same figures as on the RTL
 ``make gate-smoke``  Release 1.1, second synthesis  Passed, 75 cell types equal to the PDK models, ``top_smoke`` passed
 ``make gate-e2e``    Release 1.1, second synthesis  Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
 ``make gate-chirp``  Release 1.1, second synthesis  Passed, ``chirp_smoke`` with 53,421 cycles, 4 traces, the same figures as on the RTL
@@ -390,7 +394,9 @@ The release 1.0 rows were run on the netlist of that release's ``make synth`` wi
 
 The release 1.1 rows were run with the testbenches of that release. The first synthesis is the release's first whole-design run of ``make synth`` (1,033,733 cells), on the RTL just before the compressor took its cycle parity from the capture. The second was made later on the RTL before the scheduler folded the launch descriptor's second one stage earlier, and its netlist has 1,033,577 standard cells of 75 types and 26 macros. On it, ``make gate-smoke JOBS=2`` passed in 23 min 32 s at a peak of 8.1 GB, beside a layout and another synthesis. Reading the liberty files, writing the cell functions into the netlist and the cell comparison took 13 s together, Verilator 12 min 36 s (8.1 GB, 1.0 GB of C++) and the C++ compile 10 min 52 s. ``make gate-e2e`` took 11 min 47 s and ``make gate-chirp`` 10 min 12 s, each below 100 MB and beside the other. The logs of ``top_e2e`` and ``chirp_smoke`` equal those of the RTL runs line for line, apart from Verilator's closing report, so the traces, records and phase-step errors (``top_e2e`` RMS 0.1754 mrad, peak 1.3104 mrad) are those of the RTL. ``chirp_points`` was also run on that bench before ``make gate-chirp`` took ``chirp_smoke``, and it passed in 10 min 8 s with the log of the RTL run (24 of 24 peaks on their own bin).
 
-``make gate-reset`` on the second synthesis stopped in the Icarus build with an allocation failure at the 9 GB memory limit that it was given beside the layout, after 1 min 7 s. The same Icarus build of the second half-band alone with the PDK cell models took 269 MB for 21,487 cells, which scales to about 13 GB for the whole netlist, so the check needs a machine with no layout beside it and was not run again. The passing run on the first synthesis took 5 min 38 s.
+The third synthesis is of the release's RTL, and its netlist has 1,034,888 standard cells of 75 types. On it, ``make gate-reset`` passed in 5 min 22 s at a peak of 11.3 GB with no layout beside it. ``make gate-smoke JOBS=2`` passed in 27 min 41 s at a peak of 8.2 GB, ``make gate-e2e`` in 11 min 47 s and ``make gate-chirp`` in 8 min 47 s, beside two layouts. The logs of ``top_e2e`` and ``chirp_smoke`` on it equal those of the RTL runs line for line, apart from Verilator's closing report.
+
+``make gate-reset`` on the second synthesis stopped in the Icarus build with an allocation failure at the 9 GB memory limit that it was given beside the layout, after 1 min 7 s. The same Icarus build of the second half-band alone with the PDK cell models took 269 MB for 21,487 cells, which scales to about 13 GB for the whole netlist, and the limit was on the address space, not on resident memory. The passing run on the first synthesis took 5 min 38 s.
 
 On the first synthesis of release 1.1 the commands of ``syn/gate.sh`` were run one at a time with the netlist in the new form, before the targets were run on the second. Verilator took 14 min 33 s at 8.1 GB, the C++ compile 8 min 50 s at ``JOBS=2``, and ``top_smoke``, ``top_e2e`` (10 min 9 s) and ``chirp_points`` (8 min 52 s) passed with the logs of the RTL runs of the same tests.
 
