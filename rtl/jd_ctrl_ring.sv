@@ -152,13 +152,15 @@ module jd_ctrl_ring
     end
   end
 
-  // Hold a pending APPLY until a launch or an arm takes it
+  // Hold a pending APPLY until a launch or an arm decision settles it. An arm that fails the
+  // checks rejects the pending set, because the shadow writes that would mend it are refused
+  // while it is pending.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       apply_pending_q <= 1'b0;
     end else if (apply_i) begin
       apply_pending_q <= 1'b1;
-    end else if (launch_apply_q || arm_accept) begin
+    end else if (launch_apply_q || arm_decide) begin
       apply_pending_q <= 1'b0;
     end
   end
@@ -197,7 +199,7 @@ module jd_ctrl_ring
         apply_ok_q <= 1'b1;
         apply_rej_q <= 1'b0;
         apply_reason_q <= '0;
-      end else if (launch_apply_q) begin
+      end else if (launch_apply_q || (arm_decide && apply_pending_q)) begin
         apply_ok_q <= 1'b0;
         apply_rej_q <= 1'b1;
         apply_reason_q <= reason;
@@ -226,7 +228,8 @@ module jd_ctrl_ring
     arm_reason_q, 2'b00, arm_ref_q, arm_ok_q, apply_reason_q, 2'b00, apply_rej_q, apply_ok_q
   };
   assign applied_o = (launch_apply_q && launch_accept) || (arm_accept && apply_pending_q);
-  assign rejected_o = launch_apply_q && !launch_accept;
+  assign rejected_o = (launch_apply_q && !launch_accept) ||
+      (arm_decide && !arm_accept && apply_pending_q);
   assign arm_refused_o = arm_decide && !arm_accept;
 
   // Check the sequencing
@@ -235,6 +238,7 @@ module jd_ctrl_ring
   `JD_CTRL_RING_ASSERT(a_apply_settled, launch_apply_q |-> settled)
   `JD_CTRL_RING_ASSERT(a_no_shadow_write_pending, apply_pending_q |-> !shadow_write_i)
   `JD_CTRL_RING_ASSERT(a_no_launch_while_arming, arm_pending_q |-> !launch_valid_i)
+  `JD_CTRL_RING_ASSERT(a_arm_settles_apply, arm_decide && !apply_i |=> !apply_pending_q)
   `JD_CTRL_RING_ASSERT(a_launches_apart, launch_valid_i |=> !launch_valid_i)
   `JD_CTRL_RING_ASSERT(a_entry_checked, ring_write |-> launch_write || reason == '0)
   `JD_CTRL_RING_ASSERT(a_current_seq, ring_q[cur_q].seq == cur_seq_q)
