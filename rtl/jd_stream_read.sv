@@ -275,8 +275,6 @@ module jd_stream_read
       rd_count_q <= '0;
       rd_base_q <= '0;
       rd_reinit_q <= 1'b0;
-    end else if (!enable_i) begin
-      rd_valid_q <= 1'b0;
     end else if (flush_reinit) begin
       rd_valid_q <= 1'b1;
       rd_idx_q <= req_q.ring_idx;
