@@ -3,8 +3,16 @@ set clk_period 1875
 set clk_port [get_ports clk_i]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# Port budgets
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
+# Port budgets. A unit's rst_ni carries the synchronized reset from the top level's reset
+# synchronizer, so it gets the data budgets and its release is timed as recovery and removal at
+# every asynchronous clear pin. The top level's own rst_ni only reaches the synchronizer, whose
+# release is asynchronous by design.
+set top_level [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "jd_top"}]
+if {$top_level} {
+  set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
+} else {
+  set data_inputs [all_inputs -no_clocks]
+}
 set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock $data_inputs
 
 # Count the minimum input delay from a register clock pin of the unit, because the registers that
@@ -25,6 +33,7 @@ set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock -reference_pi
 set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock [all_outputs]
 
-# The reset input is asynchronous and is released through the reset synchronizer, so it is
-# not timed from the port. Its release is timed as recovery and removal inside the design.
-set_false_path -from [get_ports rst_ni]
+# Leave the top level's asynchronous reset input to the synchronizer
+if {$top_level} {
+  set_false_path -from [get_ports rst_ni]
+}

@@ -83,6 +83,27 @@ if {$internal eq ""} {
   lappend summary [format "WC setup worst register to register %9.1f ps" $internal]
 }
 
+# Time the reset's release at the asynchronous clear pins on its own
+foreach corner {WC BC} {
+  foreach {check delay} {recovery max removal min} {
+    if {!$::sta_recovery_removal_checks_enabled} {
+      lappend summary "$corner $check not timed at this stage"
+      continue
+    }
+    set worst ""
+    foreach path [find_timing_paths -to [all_registers -async_pins] -path_delay $delay -scenes $corner \
+        -group_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} { set worst $slack }
+    }
+    if {$worst eq ""} {
+      lappend summary "$corner $check no such path"
+    } else {
+      lappend summary [format "%s %-8s worst %9.1f ps" $corner $check $worst]
+    }
+  }
+}
+
 # Count paths from an input straight to an output
 set feedthrough [llength [find_timing_paths -from [all_inputs] -to [all_outputs] -group_path_count 100000 \
   -endpoint_path_count 1]]
