@@ -46,12 +46,14 @@ switch $::env(JD_STAGE) {
   }
 }
 
-# Report each corner
+# Report each corner. The max and min searches also return the recovery and removal checks, so
+# these lines skip them and leave them to their own lines below.
 set summary {}
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
     set worst ""
     foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] {
+      if {[$path check_role] in {recovery removal}} { continue }
       set slack [get_property $path slack]
       if {$worst eq "" || $slack < $worst} { set worst $slack }
     }
@@ -59,6 +61,7 @@ foreach corner {WC BC} {
     set failing 0
     foreach path [find_timing_paths -path_delay $delay -scenes $corner -slack_max 0 \
         -group_path_count 10000000 -endpoint_path_count 1] {
+      if {[$path check_role] in {recovery removal}} { continue }
       set slack [get_property $path slack]
       if {$slack < 0} {
         set total [expr {$total + $slack}]
@@ -83,7 +86,7 @@ if {$internal eq ""} {
   lappend summary [format "WC setup worst register to register %9.1f ps" $internal]
 }
 
-# Time the reset's release at the asynchronous clear pins on its own
+# Time the reset's release at the asynchronous pins on its own
 foreach corner {WC BC} {
   foreach {check delay} {recovery max removal min} {
     if {!$::sta_recovery_removal_checks_enabled} {
@@ -93,6 +96,7 @@ foreach corner {WC BC} {
     set worst ""
     foreach path [find_timing_paths -to [all_registers -async_pins] -path_delay $delay -scenes $corner \
         -group_path_count 1] {
+      if {[$path check_role] ne $check} { continue }
       set slack [get_property $path slack]
       if {$worst eq "" || $slack < $worst} { set worst $slack }
     }

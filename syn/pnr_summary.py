@@ -11,6 +11,11 @@ UNITS = ("jd_adc_capture jd_dc_mixer jd_dc_hb1 jd_dc_hb2 jd_dc_mf_8taps jd_phase
          "jd_pc_product jd_pc_outbuf jd_pc_flags jd_pc_events jd_pc_output").split()
 SLACK = re.compile(r"^(WC|BC) (setup|hold)\s+worst\s+(-?[0-9.]+) ps\s+total negative\s+(-?[0-9.]+) ps"
                    r"\s+failing endpoints (\d+)$")
+INTERNAL = re.compile(r"^WC setup worst register to register(\s+-?[0-9.]+ ps|: no such path)$")
+RESET = re.compile(r"^(WC|BC) (recovery|removal)(?:\s+worst\s+(-?[0-9.]+) ps| (not timed at this stage)"
+                   r"| (no such path))$")
+FEEDTHROUGH = re.compile(r"^input to output paths \d+$")
+RESET_CHECKS = ("WC recovery", "WC removal", "BC recovery", "BC removal")
 
 
 class ReportError(Exception):
@@ -30,6 +35,7 @@ def read_json(path, keys):
 
 
 def read_slacks(path):
+    """Setup and hold slacks, and the reset's recovery and removal slacks or why they are missing"""
     if not path.is_file():
         raise ReportError(f"missing {path}")
     lines = path.read_text().splitlines()
@@ -43,7 +49,42 @@ def read_slacks(path):
         slacks[f"{match[1]} {match[2]}"] = float(match[3])
     if len(slacks) != 4:
         raise ReportError(f"{path.name} lacks a corner or check")
-    return slacks
+
+    # Read the rest of the summary, which ends at the count of input to output paths
+    reset = {}
+    for line in lines[5:]:
+        if FEEDTHROUGH.match(line):
+            break
+        if INTERNAL.match(line):
+            continue
+        match = RESET.match(line)
+        if not match:
+            raise ReportError(f"{path.name}: cannot parse '{line}'")
+        check = f"{match[1]} {match[2]}"
+        if check in reset:
+            raise ReportError(f"{path.name} gives {check} twice")
+        if match[3] is not None:
+            reset[check] = float(match[3])
+        else:
+            reset[check] = "not timed" if match[4] else "no path"
+    else:
+        raise ReportError(f"{path.name} has no count of input to output paths")
+
+    # Count a report without reset lines as not timing the release
+    if not reset:
+        reset = dict.fromkeys(RESET_CHECKS, "not timed")
+    elif len(reset) != len(RESET_CHECKS):
+        raise ReportError(f"{path.name} lacks a corner of recovery or removal")
+    return slacks, reset
+
+
+def worst_reset(reset, check):
+    """Worst slack of one reset check over both corners, or why it has none"""
+    values = [reset[f"{corner} {check}"] for corner in ("WC", "BC")]
+    for reason in ("not timed", "no path"):
+        if reason in values:
+            return reason
+    return min(values)
 
 
 def read_version(path):
@@ -74,11 +115,14 @@ def read_layout(unit, route, report, timing, version, origin):
     (drc,) = read_json(route, ["detailedroute__route__drc_errors"])
     cells, macros = read_json(report, ["finish__design__instance__count",
                                        "finish__design__instance__count__macros"])
-    slacks = read_slacks(timing)
+    slacks, reset = read_slacks(timing)
     source = read_version(version)
-    met = drc == 0 and all(value >= 0 for value in slacks.values())
+    release = [worst_reset(reset, check) for check in ("recovery", "removal")]
+    met = drc == 0 and all(value >= 0 for value in slacks.values()) \
+        and all(isinstance(value, float) and value >= 0 for value in release)
     return [unit, "yes", str(drc)] + [f"{slacks[key]:.1f}" for key in
                                       ("WC setup", "WC hold", "BC setup", "BC hold")] \
+        + [value if isinstance(value, str) else f"{value:.1f}" for value in release] \
         + [str(cells), str(macros), "met" if met else "MISS", source, origin]
 
 
@@ -129,8 +173,8 @@ def main():
         kept = Path(args[1])
         args = args[2:]
     units = args or UNITS
-    header = ["unit", "routed", "DRC", "WC setup", "WC hold", "BC setup", "BC hold", "cells", "macros",
-              "result", "source", "from"]
+    header = ["unit", "routed", "DRC", "WC setup", "WC hold", "BC setup", "BC hold", "recovery", "removal",
+              "cells", "macros", "result", "source", "from"]
     rows = [header]
     failed = 0
     for unit in units:
@@ -142,6 +186,14 @@ def main():
     for line in rows:
         print("  ".join(f"{cell:>10}" if index else f"{cell:<22}" for index, cell in enumerate(line)))
     missed = sum(1 for line in rows[1:] if len(line) > 3 and line[-3] == "MISS")
+
+    # Name the layouts whose reset release was not timed, which count as missed
+    for line in rows[1:]:
+        if len(line) > 3 and "not timed" in line[7:9]:
+            print(f"pnr summary: {line[0]} missed, the release of rst_ni was not timed (its finish report gives"
+                  f" no recovery or removal slack)")
+        elif len(line) > 3 and "no path" in line[7:9]:
+            print(f"pnr summary: {line[0]} missed, its finish report found no recovery or removal path")
     print(f"pnr summary: {len(units) - failed - missed} met, {missed} missed, {failed} without a result")
     return 1 if failed or missed else 0
 

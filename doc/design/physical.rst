@@ -23,9 +23,9 @@ Command                                     Result
 ``make gate-chirp``                         Test ``chirp_smoke`` on the bench that ``make gate-smoke`` built
 ==========================================  ===============================================================
 
-``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC and the number of paths from an input straight to an output follow, and then the worst paths. The script stops with an error when a flow step fails or a timing report is missing. The timing steps print STA-1140 warnings, because both corners read the fakeram libraries, and STA-1111 warnings, which the Checks not run section explains.
+``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC follows, then the worst recovery and removal slack at each corner over the paths that end at an asynchronous set or clear pin, then the number of paths from an input straight to an output, and last the worst paths. The setup and hold lines leave recovery and removal out. In ``jd_timing_synth.txt`` the recovery and removal lines say that these checks are not timed at that stage (see Constraints). The script stops with an error when a flow step fails or a timing report is missing. The timing steps print STA-1140 warnings, because both corners read the fakeram libraries, and STA-1111 warnings, which the Checks not run section explains.
 
-``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. A build folder does not outlive its machine, so ``make pnr-keep`` copies these reports, the finish and DRC reports and the synthesis statistics of each finished layout to ``syn/layouts/<design>``, with the SHA-1 and size of the routed databases in place of the databases themselves, and the copies are committed. ``make pnr-summary`` takes a unit's row from its build folder when that holds a routed layout and from the kept copy otherwise, and its last column says which. The last column gives the commit that the layout was started from, with ``+changes`` when the tree had local changes, as ``source_version.txt`` in the design's build folder records it. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
+``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. Its recovery and removal columns give the worst slack of each check over both corners. A finish report without recovery and removal lines shows "not timed" in both columns and counts as missed, and a line below the table names the layout. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. A build folder does not outlive its machine, so ``make pnr-keep`` copies these reports, the finish and DRC reports and the synthesis statistics of each finished layout to ``syn/layouts/<design>``, with the SHA-1 and size of the routed databases in place of the databases themselves, and the copies are committed. ``make pnr-summary`` takes a unit's row from its build folder when that holds a routed layout and from the kept copy otherwise, and its last column says which. The last column gives the commit that the layout was started from, with ``+changes`` when the tree had local changes, as ``source_version.txt`` in the design's build folder records it. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
 
 Layout takes far longer than synthesis. The phase demodulator (40,715 cells) needed 1.0 GB in placement and more than 12 GB in detailed routing, so you should run only one layout at a time on a shared machine.
 
@@ -53,13 +53,13 @@ The corners are those of the PDK's libraries: WC is the SS library at 0.63 V and
 Constraints
 -----------
 
-``core_clock`` is defined on ``clk_i`` with a period of 1,875 ps. Every input except ``rst_ni`` and every output has a maximum delay of 562.5 ps (30 % of the period) and a minimum delay of 93.75 ps (5 %). These budgets hold because every unit registers its outputs, so a path between two units starts at a register.
+``core_clock`` is defined on ``clk_i`` with a period of 1,875 ps. Every input of a unit, ``rst_ni`` included, and every output has a maximum delay of 562.5 ps (30 % of the period) and a minimum delay of 93.75 ps (5 %). At the top level (``DESIGN_NAME`` is ``jd_top``) every input except ``rst_ni`` has them. These budgets hold because every unit registers its outputs, so a path between two units starts at a register.
 
-The maximum delays count from the clock port. The minimum input delay counts from the clock pin of one flip-flop of the unit (``-reference_pin``, the first flip-flop that the timer lists), because in the full design the registers that drive a unit's inputs hang on the same clock tree. Before clock tree synthesis that pin has no latency, so synthesis sees the plain 93.75 ps. After it, the launch at an input comes as late as the clock at that flip-flop, and the 93.75 ps stand for the partner's clock-to-output delay and the skew between the two leaves. Only hold at the inputs depends on this choice.
+Both input delays count from the clock pin of one flip-flop of the unit (``-reference_pin``, the first flip-flop that the timer lists), because in the full design the registers that drive a unit's inputs hang on the same clock tree. OpenSTA keeps one reference pin for each port and clock edge, so the maximum delay cannot count from the clock port while the minimum counts from the flip-flop. The output delays count from the clock port. Before clock tree synthesis the reference pin has no latency, so synthesis sees the plain budgets. After it, the launch at an input comes as late as the clock at that flip-flop, and the budgets stand for the partner's clock-to-output delay, its logic and the skew between the two leaves. Compared with the clock port as the reference, this makes hold and removal at the inputs easier and setup and recovery harder, by the clock latency at that flip-flop.
 
-``rst_ni`` is a false path from the port. At the top level it is released through the reset synchronizer, and the release is timed from the synchronizer's flip-flops as recovery and removal. Before placement the reset net is not buffered, so the synthesis report leaves recovery and removal out and times data pins only. The layout report includes them.
+A unit's ``rst_ni`` carries the top level's synchronized reset. Each unit layout times its release at every asynchronous set and clear pin, as recovery against the maximum delay and as removal against the minimum delay, at both corners, and ``jd_timing_cts.txt`` and ``jd_timing_finish.txt`` give the worst slack of each. Synthesis, of a unit or of the whole design, does not time recovery and removal, because the reset net is not buffered before placement. At the top level ``rst_ni`` is a false path from the port, because it reaches only the reset synchronizer, whose release is asynchronous by design. The path from the synchronizer's flip-flops to the ``rst_ni`` of each unit is therefore timed by no run. The unit budgets are what that path must meet in the integration, and no layout of the top level exists to check it.
 
-Most layouts in the layout table below were made before this rule, with the minimum input delay counted from the clock port, and the table's notes name the layouts that use the current rule. The earlier rule is stricter for hold at the inputs and leaves every other check as it is, so the results of those layouts also hold under the current constraints. Their flow added hold buffers on the inputs to cover the clock insertion delay (about 225 ps at BC in the phase demodulator), most of which the full design would not need.
+Most layouts in the layout tables below were made with an earlier rule, which counts both input delays from the clock port, and the notes of each table name the layouts that count them from a flip-flop. The earlier rule is stricter for hold at the inputs and more lenient for setup at the inputs, by the clock latency at the reference flip-flop, so the input setup slacks of those layouts do not carry over to the current constraints. Their flow added hold buffers on the inputs to cover the clock insertion delay (about 225 ps at BC in the phase demodulator), most of which the full design would not need.
 
 Reduced layouts
 ---------------
@@ -136,7 +136,7 @@ Results
 Synthesis of the whole design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken on the synthesized netlist with an ideal clock and without wire parasitics, so it is an early figure and not a sign-off result. Slacks are in picoseconds, and a negative slack fails.
+``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken on the synthesized netlist with an ideal clock, without wire parasitics and without recovery and removal checks, so it is an early figure and not a sign-off result. Slacks are in picoseconds, and a negative slack fails.
 
 The run of ``make synth`` on release 1.1, with the compressor, took 63 min on two threads beside a layout and other jobs, at a peak of 4.6 GB. It has 1,034,914 cells and 193,961 um2, of which the compressor has 603,401 cells and 62 % of the area.
 
@@ -208,7 +208,7 @@ The downconverter's cells split into the matched filter (135,418), the mixer wit
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
 
-Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four or six threads. Slacks are in picoseconds, with propagated clocks and extracted parasitics. A number in parentheses tells the layouts of one unit apart, and the RTL column gives the version that each layout was made from.
+Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four or six threads. Slacks are in picoseconds, with propagated clocks and extracted parasitics. In this table and in that of release 1.1, "met" covers routing, DRC, setup and hold. None of these layouts timed the release of ``rst_ni``, which was a false path when they were made, so ``make pnr-summary`` prints each kept row as missed. A number in parentheses tells the layouts of one unit apart, and the RTL column gives the version that each layout was made from.
 
 ============  ==============================================================================================
 RTL           Meaning
@@ -248,14 +248,14 @@ jd_pulse_scheduler         release       yes     0    +42.7     +55.5    +793.4 
 jd_control                 release       yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met       not kept
 =========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========  ========
 
-In this table "release" is release 1.0. Release 1.1 changed the capture unit, the mixer, the matched filter, the trace packer, the time base, the scheduler and the control unit, so their layouts above are of the earlier RTL. The layouts of release 1.1 follow in their own table. The PPS servo, whose RTL release 1.1 keeps, was laid out again under the current constraints as ``jd_pps_servo (2)``, on two threads beside other jobs, in 2 h 21 min. Every unit and reduced layout has a layout of release 1.0 that met every check, with every net routed and no DRC violation. The gauge filter and the matched filter at 8 taps missed hold at BC by a few picoseconds at their first attempt and met at their second, with a wider hold margin. The state streamer's first attempt stopped in clock tree synthesis, and its second met every check.
+In this table "release" is release 1.0. Release 1.1 changed the capture unit, the mixer, the matched filter, the trace packer, the time base, the scheduler and the control unit, so their layouts above are of the earlier RTL. The layouts of release 1.1 follow in their own table. The PPS servo, whose RTL release 1.1 keeps, was laid out again with the input delays counted from a flip-flop clock pin as ``jd_pps_servo (2)``, on two threads beside other jobs, in 2 h 21 min. Every unit and reduced layout has a layout of release 1.0 that met setup and hold at both corners, with every net routed and no DRC violation. The gauge filter and the matched filter at 8 taps missed hold at BC by a few picoseconds at their first attempt and met at their second, with a wider hold margin. The state streamer's first attempt stopped in clock tree synthesis, and its second met every check.
 
-Capture (2), the state streamer (2), both matched filter layouts, the trace packer (2), the time base (3) and the mixer (2) count the minimum input delay from a flip-flop clock pin, as the Constraints section describes. The other layouts were made with the stricter rule before it. The mixer (1), both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the release's RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer (1) 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too. On six threads with no other job, capture (2) took 13 min 50 s at a peak of 4.8 GB, the trace packer (2) 22 min 20 s at 6.5 GB, of which 12 min was detailed routing, the time base (3) 29 min 46 s at 7.6 GB and the mixer (2) 33 min 19 s at 8.4 GB. The mixer (2) needed 5 hold buffers and the other three none. The time base (3) and the mixer (2) were laid out again from the release so that ``make pnr-summary`` can print their rows.
+Capture (2), the state streamer (2), both matched filter layouts, the trace packer (2), the time base (3) and the mixer (2) count the input delays from a flip-flop clock pin, as the Constraints section describes. The other layouts were made with the earlier rule, which counts them from the clock port. The mixer (1), both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the release's RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer (1) 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too. On six threads with no other job, capture (2) took 13 min 50 s at a peak of 4.8 GB, the trace packer (2) 22 min 20 s at 6.5 GB, of which 12 min was detailed routing, the time base (3) 29 min 46 s at 7.6 GB and the mixer (2) 33 min 19 s at 8.4 GB. The mixer (2) needed 5 hold buffers and the other three none. The time base (3) and the mixer (2) were laid out again from the release so that ``make pnr-summary`` can print their rows.
 
 Layouts of release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The layouts below were made under the current constraints, on four threads beside a synthesis, gate-level runs or another layout. In this table "release" is release 1.1. ``make pnr-keep`` copied the reports of every layout in it to ``syn/layouts``, so ``make pnr-summary`` prints each row from any clone, with the commit that the layout was started from.
+The layouts below count the input delays from a flip-flop clock pin. They were made on four threads beside a synthesis, gate-level runs or another layout. In this table "release" is release 1.1. ``make pnr-keep`` copied the reports of every layout in it to ``syn/layouts``, so ``make pnr-summary`` prints each row from any clone, with the commit that the layout was started from.
 
 =========================  ==========  ===  ========  =======  ========  =======  ======  ======  ======  ========  =======
 Layout                     RTL         DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result  Time      Memory
@@ -509,6 +509,8 @@ The following checks were not run, or did not complete, and none of them counts 
 * No layout of the pulse compressor was run. Its sub-modules and reduced layouts were synthesized only, and the engines at 16 points and the rotation alone were not simulated.
 * The whole design with the compressor has no synthesis result here, so the compressor's paths were timed only in the module runs above, each with port budgets at its boundary.
 * The whole design was not laid out, so the BC hold failures on the macro data pins after synthesis were not shown to be repaired in the full design.
+* No layout of release 1.0 or 1.1 timed the release of ``rst_ni``, because it was a false path when they were made.
+* The path from the top level's reset synchronizer to the ``rst_ni`` of each unit is timed by no run. The unit layouts assume the port budgets for it, the whole-design synthesis does not time recovery and removal, and no layout of the top level exists.
 * The build folders of the layouts marked "not kept" in the layout table were not kept. Their rows were read from the reports of those runs, and ``make pnr-summary`` cannot print them again.
 * The gate-level tests run without timing, so they show the netlist's function only. No SDF annotation or timing simulation was run.
 
