@@ -3,7 +3,7 @@ Jackdaw-DAS interface specification
 
 Jackdaw-DAS is a two-polarization coherent interrogator core for distributed acoustic sensing. It takes two 14-bit converters at 1.0667 GSa/s, demodulates optical phase on up to 131,072 range bins per pulse, keeps each bin's state in external memory behind an AXI4 manager port and sends timestamped traces on AXI4-Stream. This document specifies everything you can see at the ports and registers. The microarchitecture is in the design document.
 
-The block is synchronous to ``clk_i`` (533.33 MHz, 1.875 ns). There is one active-low asynchronous reset, ``rst_ni``, which is released inside the block through a two-stage synchronizer. The block leaves reset two rising edges of ``clk_i`` after ``rst_ni`` rises, and no port accepts a transfer before that.
+The block is synchronous to ``clk_i`` (533.33 MHz, 1.875 ns). There is one active-low asynchronous reset, ``rst_ni``, which is released inside the block through a two-stage synchronizer. The block leaves reset two rising edges of ``clk_i`` after ``rst_ni`` rises, and no port accepts a transfer before that. Cycle R, the first cycle after reset, is the cycle that begins at the second rising edge of ``clk_i`` at which ``rst_ni`` is high.
 
 .. toctree::
    :maxdepth: 1
@@ -36,7 +36,7 @@ pwrite_i               in   1      APB4 write
 pwdata_i               in   32     APB4 write data
 pstrb_i                in   4      APB4 write strobes
 pprot_i                in   3      APB4 protection, ignored
-pready_o               out  1      APB4 ready, low while the block is in reset and high otherwise
+pready_o               out  1      APB4 ready, low in reset and in cycle R, high from cycle R + 1
 prdata_o               out  32     APB4 read data
 pslverr_o              out  1      APB4 error
 m_axi_aw*              out         AXI4 write address: id 4, addr 40, len 8, size 3, burst 2, lock 1, cache 4, prot 3, qos 4, valid 1; awready in
@@ -77,7 +77,7 @@ The slave follows AMBA APB4 with zero wait states. A transfer is its setup phase
 AXI4 manager
 ~~~~~~~~~~~~
 
-The manager reads and writes bin records only. Every burst is a 16-beat INCR burst of 32-byte beats (``len`` 15, ``size`` 5, ``burst`` 1) that covers the 32 records of one burst index, aligned to 512 bytes, so no burst crosses a 4 KB boundary. Reads use ARID 0 and writes AWID 0, so each direction completes in order. ``lock`` is 0, ``cache`` is 4'b0011, ``prot`` is 0 and ``qos`` is 0. Write strobes are all ones. The manager never issues an address outside the programmed state area of the pulse that the burst belongs to. Outstanding bounds, ordering, the interlock between writes and later reads, and the handling of SLVERR and DECERR (both are treated as errors) are in the state streamer section.
+The manager reads and writes bin records only. Every burst is a 16-beat INCR burst of 32-byte beats (``len`` 15, ``size`` 5, ``burst`` 1) that covers the 32 records of one burst index, aligned to 512 bytes, so no burst crosses a 4 KB boundary. Reads use ARID 0 and writes AWID 0, so each direction completes in order. ``lock`` is 0, ``cache`` is 4'b0011, ``prot`` is 0 and ``qos`` is 0. Write strobes are all ones. The manager never issues an address outside the programmed state area of the pulse that the burst belongs to, provided that the area lies below 2^40 as the state streamer section requires. Outstanding bounds, ordering, the interlock between writes and later reads, and the handling of SLVERR and DECERR (both are treated as errors) are in the state streamer section.
 
 The AXI partners must be reset together with the block. VALID is held until READY, and the payload is stable while VALID waits.
 
@@ -208,9 +208,9 @@ A FIFO of at least 64 beats sits in front of the stream. A trace starts only if 
 Reset and drain
 ---------------
 
-``rst_ni`` resets the whole block, and the AXI partners must be reset with it. While ``rst_ni`` is low every output holds its reset value (``launch_ser_o``, ``pps_out_ser_o`` and ``aom_dac_o`` are 0, every VALID is low and ``pready_o`` is low). A reset in the middle of a trace ends the stream frame without TLAST, so the host must resynchronize on the header magic.
+``rst_ni`` resets the whole block, and the AXI partners must be reset with it. While the block is in reset every output holds its reset value (``launch_ser_o``, ``pps_out_ser_o`` and ``aom_dac_o`` are 0, every VALID and READY is low and ``pready_o`` is low). ``pready_o``, RREADY and BREADY rise in cycle R + 1, so an APB access whose access phase falls in cycle R waits one cycle and completes in R + 1. A reset in the middle of a trace ends the stream frame without TLAST, so the host must resynchronize on the header magic.
 
-To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE has been low and the capture, compressor, streamer and packer have been idle for 512 consecutive cycles, which is longer than the sample path (see the register map, reset and drain). A reset is safe from then on. The first pulse after ENABLE is set again and the scheduler armed is a reinitialized pulse.
+To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE has been low and the capture, compressor, streamer and packer have been idle for 512 consecutive cycles, which is longer than the sample path (see the register map, reset and drain). A reset is safe from then on. The first pulse launched after ENABLE is set again and the scheduler armed is a reinitialized pulse. A pulse launched before ENABLE was cleared can still come before it, when its window opens after ENABLE is set again. Such a pulse is served as a normal pulse: its bursts read before the drain are taken from the prefetch buffer, the rest are read once after ENABLE rises, and every bin whose record arrives in time and passes the tag and failed-write checks is HIT.
 
 Where requests meet
 -------------------
@@ -228,6 +228,7 @@ IRQ clear with a new event of the same bit     Bit stays set
 Coefficient write and a tap load               Refused with PSLVERR while ENABLE is set or STATUS.IDLE is 0 and the set belongs to the last launched or the next pulse
 CMD.STEP right behind another CMD.STEP          The second is refused with PSLVERR
 ARM while an ARM is being answered              The second is refused with PSLVERR
+ARM and DISARM in one CMD write                Refused with PSLVERR whenever an ARM alone would be, otherwise the DISARM acts and the ARM is dropped without an event, see the registers section
 ADDEND or latency write while armed or arming  Refused with PSLVERR, see the registers section
 Record write and read of one burst             Reads of a burst for pulse n+1 wait for pulse n's write of that burst, see the state streamer section
 H write to a set in use                         Refused with PSLVERR while the set is the next pulse's, the most recently launched pulse's or an in-flight pulse's, see the registers section

@@ -206,7 +206,7 @@ Each event drives its counter and interrupt in the control unit (registers secti
 Latency
 -------
 
-Let t be the arrival cycle of a timestamp and E an interval end. A timestamp is handled in the state that holds in cycle t + 3, and an interval end in the state of cycle E + 3. When the loop becomes active in cycle c (the first cycle in which it reads active), the servo is in ACQ_WAIT from cycle c + 1, so the first timestamp it can use arrives in cycle c - 2 or later.
+Let t be the arrival cycle of a timestamp and E an interval end. A timestamp is handled in the state that holds in cycle t + 3, and an interval end in the state of cycle E + 3. When the loop becomes active in cycle c (the first cycle in which it reads active), the servo is in ACQ_WAIT from cycle c + 1, so the first timestamp it can use arrives in cycle c - 2 or later. When the loop becomes inactive, with c the first cycle in which it reads inactive, a timestamp with t + 3 = c or an interval end with E + 3 = c is ignored, although the old state still holds in c. It makes no step, no DAC word and no event of its own, and PHASE_ERR keeps its value.
 
 =====================================================  ==========================================
 Effect                                                 Cycle

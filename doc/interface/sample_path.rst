@@ -3,7 +3,7 @@ Sample path
 
 The sample path turns the two converter words of each cycle into one complex sample per polarization and bin. The capture trims the 14-bit codes, flags overrange, checks the converter test patterns and opens the acquisition window after each launch. The downconverter mixes the trimmed samples to baseband with a numerically controlled oscillator (NCO), decimates them by four in two half-band filters and applies a 32-tap matched filter at the bin rate. Every operation is fixed-point and is given here bit-exactly, so you can build a bit-accurate model from this section alone.
 
-In this section, port cycle c is the cycle in which a word is present on ``adc_x_i`` and ``adc_y_i``, and x(c, i) is the code on lane i of that word (lane 0 earlier). Sample index 2c + i counts converter samples, and position 8c + 4i is the sample's position on the serializer timeline. Cycle R is the first cycle after reset, that is, the cycle that begins at the second rising edge of ``clk_i`` at which ``rst_ni`` is high.
+In this section, port cycle c is the cycle in which a word is present on ``adc_x_i`` and ``adc_y_i``, and x(c, i) is the code on lane i of that word (lane 0 earlier). Sample index 2c + i counts converter samples, and position 8c + 4i is the sample's position on the serializer timeline. Cycle R is the first cycle after reset, as defined at the start of the interface specification.
 
 Trim
 ----

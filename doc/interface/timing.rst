@@ -32,7 +32,7 @@ Every output is driven from a register.
 Counting
 ~~~~~~~~
 
-Time is 48-bit seconds, 30-bit nanoseconds (0 to 10^9 - 1) and a 32-bit fraction in 2^-32 ns. In every cycle c without a step, T(c+1) = T(c) + A(c - 3), where A(c - 3) is the addend that was on ``tb_regs_i`` three cycles earlier. The fraction carries into the nanoseconds and the nanoseconds roll over into the seconds at 10^9. The seconds wrap modulo 2^48. After reset T is 0 in exactly the four cycles R to R + 3, where R is the first cycle after reset as defined in the sample path section, and T(R + 4) = A. With a constant ADDEND and no step, T(R + 3 + n) = n·A. T(c) is the time of bin 0 of the words on the serializer ports in cycle c, so bin j of that word is at T(c) + j·A/8 on the block's port timeline.
+Time is 48-bit seconds, 30-bit nanoseconds (0 to 10^9 - 1) and a 32-bit fraction in 2^-32 ns. In every cycle c without a step, T(c+1) = T(c) + A(c - 3), where A(c - 3) is the addend that was on ``tb_regs_i`` three cycles earlier. The fraction carries into the nanoseconds and the nanoseconds roll over into the seconds at 10^9. The seconds wrap modulo 2^48. After reset T is 0 in exactly the four cycles R to R + 3, where R is the first cycle after reset as defined at the start of the interface specification, and T(R + 4) = A. With a constant ADDEND and no step, T(R + 3 + n) = n·A. T(c) is the time of bin 0 of the words on the serializer ports in cycle c, so bin j of that word is at T(c) + j·A/8 on the block's port timeline.
 
 ADDEND must lie from 1 ns to below 8 ns. The scheduler forms its countdown and its launch lead from ADDEND and SER_LATENCY at ARM, and the servo front end uses ADDEND and DES_LATENCY for every timestamp. The control therefore refuses a write to ADDEND_NS, ADDEND_FRAC, SER_LATENCY or DES_LATENCY with PSLVERR while the scheduler is armed, while an ARM is in progress or while SERVO_CTRL.LOOP_EN is 1, and a write to REF_INTERVAL while LOOP_EN is 1 (register section), and the write has no effect. A write that is taken in access cycle a reaches ``tb_regs_i`` in cycle a + 1 and applies as follows.
 
@@ -89,7 +89,9 @@ The output PPS marks every reference boundary, that is, every time B whose nanos
 
    T(c) + (j + SER_LATENCY)·A/8  <=  B - e  <  T(c) + (j + 1 + SER_LATENCY)·A/8
 
-where e is below 2^-32 ns and comes from rounding the lead up to the fraction's resolution. The edge leaves the external serializer's pin at most one bin before B and never after it. The output stays high for PPS_WIDTH bins from the edge, across word boundaries, and is low otherwise. PPS_WIDTH 0 sends no PPS. The bin before every edge is low, so a pulse that would reach the next edge ends one bin before it. This happens at short intervals, for example with the reset PPS_WIDTH of 4,267 bins and a REF_INTERVAL of 1,000 ns, whose edges are 4,266 or 4,267 bins apart at the product addend. A boundary that a forward step jumps over is not marked, and a boundary that a backward step passes again is marked again.
+where e is below 2^-32 ns and comes from rounding the lead up to the fraction's resolution. The edge leaves the external serializer's pin at most one bin before B and never after it. The output stays high for PPS_WIDTH bins from the edge, across word boundaries, and is low otherwise. Each pulse takes its width when its edge is placed, so a PPS_WIDTH write taken in access cycle a sets the width of every edge whose word is on ``pps_out_ser_o`` in cycle a + 3 or later, and a pulse that has already started keeps its width. With PPS_WIDTH 0 no edge is placed, and a pulse of an earlier, wider setting that is still high at the next boundary runs on to its full width. The bin before every edge is low, so a pulse that would reach the next edge ends one bin before it. This happens at short intervals, for example with the reset PPS_WIDTH of 4,267 bins and a REF_INTERVAL of 1,000 ns, whose edges are 4,266 or 4,267 bins apart at the product addend. A boundary that a forward step jumps over is not marked, and a boundary that a backward step passes again is marked again.
+
+The rule above holds while the PPS and the time use one addend. After an ADDEND write taken in access cycle a, the PPS keeps the lead of the old addend A_o until cycle J of the resynchronization that the write starts, while the time already advances by the new addend A. An edge whose word is on ``pps_out_ser_o`` in a cycle from a + 9 to J - 1 is therefore placed by the rule above as if its boundary were B + (16 + SER_LATENCY)·(A - A_o)/8. It leaves the pin late by that amount when the addend increases and early when it decreases, for example 52 ns late for a change from 2.875 to 4.875 ns with SER_LATENCY at 192. Edges in cycles a + 5 to a + 8 are free, and a boundary whose edge falls there can be marked twice or not at all. From cycle J the rule above holds with the new addend. Because a boundary is marked before J with the old lead and from J with the new one, a boundary whose edge falls near J can also be marked twice after a decrease of the addend, or not at all after an increase.
 
 Pulse scheduler
 ---------------
@@ -173,7 +175,7 @@ In the absence of steps and addend changes no grid point is skipped, because the
 Steps and the grid
 ~~~~~~~~~~~~~~~~~~
 
-A step moves the time, not the grid. A backward step makes the next launch later and a forward step makes it sooner or skips grid points as above. The scheduler applies a step to its countdown in cycle J - 4, or, when a launch is decided in that cycle, in the cycle after that launch. This holds also while it is adding periods for passed grid points, so a grid point is skipped as passed only when it lies behind the time after every step that has reached the scheduler. For example, a backward step that arrives while the scheduler passes the grid points jumped over by an earlier forward step ends the passing at the first grid point that lies ahead in the time after both steps.
+A step moves the time, not the grid. A backward step makes the next launch later and a forward step makes it sooner or skips grid points as above. The scheduler applies a step to its countdown in cycle J - 4, or, when a launch is decided in that cycle, in the cycle after that launch. This holds also while it is adding periods for passed grid points, so a grid point is skipped as passed only when it lies behind the time after every step that has reached the scheduler. For example, a backward step that arrives while the scheduler passes the grid points jumped over by an earlier forward step ends the passing at the first grid point not yet passed that lies ahead in the time after both steps. Grid points passed before a backward step stay skipped when it brings them ahead again.
 
 The scheduler rejects a step when Δ + A, rounded down to the ns, lies outside -2^30 + 1 to 2^30 - 1, or when the seconds field is outside -1 to 1. It also rejects a step that would leave the next grid point more than 2^30 ns away, that is, when R - Δ lies outside -2^30 to 2^30 ns. Here R is the time from T(J - 6) to the grid point that the scheduler counts down to in cycle J - 6 (the first one neither launched nor skipped by then), less the output lead (16 + SER_LATENCY)·A/8. R is negative while the scheduler passes grid points. The comparison is made on whole nanoseconds and can be off by a few addends, so keep R - Δ at least 100 ns from the limits where the outcome matters. A second forward step of 0.7 s that arrives while the scheduler still passes the grid points of a first one is rejected in this way, and so is a second backward step of 0.7 s. On a rejected step the scheduler disarms, and ``sched_events_o.step_disarm`` pulses, three cycles after ``step_i.valid``, with ``armed`` low from the same cycle. A launch decided before the step is applied is placed in the time before the step, and every later launch in the stepped time, so every edge satisfies the launch rule above. A disarmed scheduler ignores steps.
 
