@@ -146,6 +146,7 @@ module jd_stream_read
   // Only the sequence, reinit and geometry fields of a ring entry matter here
   ring_entry_t req_entry;
   ring_entry_t next_entry;
+  ring_entry_t rd_entry;
   // verilator lint_on UNUSEDSIGNAL
   logic [SeqWidth-1:0] req_seq;
   logic req_reinit;
@@ -223,10 +224,18 @@ module jd_stream_read
       ((res_dist == '0) && (res_burst_i > rd_burst_q)));
   assign ar_free = !ar_valid_q || ar_ready_i;
 
+  // Stop reading for a pulse whose ring entry an ARM has rewritten as reinitialized. The read
+  // pointer is kept through a drain, so it can stand on the entry that the next ARM rewrites.
+  logic rd_rewritten;
+
+  assign rd_entry = ring_i[rd_idx_q];
+  assign rd_rewritten = rd_valid_q && !rd_reinit_q && rd_entry.reinit && (rd_entry.seq == rd_seq_q);
+
   // Issue only in cycles without a request, so the skip jump and the issue never meet. Issue
   // only while the failed-write map has no update pending, so its lookup sees every resolved write.
-  assign issue = enable_i && rd_valid_q && !rd_reinit_q && (rd_burst_q < rd_count_q) &&
-      !req_q.valid && (slots_used < ptr_t'(Slots)) && interlock_ok && ar_free && map_idle_i;
+  assign issue = enable_i && rd_valid_q && !rd_reinit_q && !rd_rewritten &&
+      (rd_burst_q < rd_count_q) && !req_q.valid && (slots_used < ptr_t'(Slots)) && interlock_ok &&
+      ar_free && map_idle_i;
   assign map_lookup_o = issue;
   assign map_idx_o = rd_burst_q[BurstIndexWidth-1:0];
   assign map_slot_o = alloc_ptr_q[SlotWidth-1:0];
@@ -311,6 +320,8 @@ module jd_stream_read
         rd_base_q <= req_entry.cfg.state_base;
         rd_reinit_q <= 1'b0;
       end
+    end else if (rd_rewritten) begin
+      rd_reinit_q <= 1'b1;
     end else if (issue) begin
       rd_burst_q <= rd_burst_q + count_t'(1'b1);
     end
@@ -615,6 +626,7 @@ module jd_stream_read
   // No AR issued while disabled, for a reinitialized pulse or against the interlock
   `JD_SR_ASSERT(a_ar_enable, !issue || enable_i)
   `JD_SR_ASSERT(a_ar_reinit, !issue || !rd_reinit_q)
+  `JD_SR_ASSERT(a_ar_rewritten, !issue || !(rd_entry.reinit && (rd_entry.seq == rd_seq_q)))
   `JD_SR_ASSERT(a_ar_interlock, !issue || interlock_ok)
 
   // Prefetch RAM port used once per cycle
@@ -689,7 +701,7 @@ module jd_stream_read
   `JD_SR_ASSERT(a_arr_beat, (arr_beat_q == '0) || (arr_ptr_q != alloc_ptr_q))
 
   // The read pointer is past the last read issued and past every bin asked for in its pulse,
-  // except on a reinitialized pulse, which may reuse the number of a pulse read ahead before a drain
+  // except on a reinitialized pulse, whose number an ARM can give to a pulse already read ahead
   logic [SeqWidth-1:0] aux_issue_dist;
   logic [SeqWidth-1:0] aux_asked_dist;
 
@@ -700,6 +712,12 @@ module jd_stream_read
                 (rd_burst_q > aux_issue_burst_q) : !aux_issue_dist[SeqWidth-1]))
   `JD_SR_ASSERT(a_asked_next, !(rd_valid_q && !rd_reinit_q && aux_asked_q && (aux_asked_dist == '0)) ||
                 (rd_burst_q > count_t'(aux_asked_burst_q)))
+
+  // The read pointer is kept through a drain, so a pulse whose reads wait in the slots finds it
+  `JD_SR_ASSERT(a_rd_kept, !cur_valid_q || rd_valid_q)
+  `JD_SR_ASSERT(a_rd_on_slots, !(req_q.valid && req_q.sop && !req_reinit && has_entry &&
+                (aux_use_seq == req_seq[TagWidth-1:0])) || (rd_valid_q &&
+                ((rd_seq_q == req_seq) || (rd_prev_seq_q == req_seq))))
 
   // The newest slot holds the last read issued, and slots ascend from the use pointer
   logic [SlotWidth-1:0] aux_last_slot;
