@@ -12,7 +12,14 @@ package tb_streamer_pkg;
   localparam int BurstBytes = 512;
   localparam int MapBits = 4096;
   localparam int RingLead = 32;
+  localparam int PrefetchSlots = 32;
   localparam int MaxErrorPrints = 40;
+
+  // Held pulse and drain timing of the re-enable runs
+  localparam int HeldPulse = 3;
+  localparam int ShortDrain = 32;
+  localparam int WindowRiseBin = 1040;
+  localparam int RewriteDelay = 8;
 
   // Cycles of 1.875 ns in a time given in ns
   function automatic longint ns_to_cycles(longint ns);
@@ -444,6 +451,18 @@ package tb_streamer_pkg;
 
     bit restarted;
     bit trace_drops;
+    bit demod_in_drain;
+
+    // Re-enable runs
+    longint drain_start = -1;
+    longint drain_end = -1;
+    longint idle_cycle = -1;
+    longint rewrite_cycle = -1;
+    int reads_open_at_drain;
+
+    // Bursts read since the last write attempt to the same address
+    bit read_unwritten[longint];
+    int ars_raised;
     int seq_base = 100;
 
     // Boundary cases reached
@@ -677,6 +696,27 @@ package tb_streamer_pkg;
           mcfg.b_delay_min = 1500;
           mcfg.b_delay_max = 2500;
         end
+        "reenable_ahead", "reenable_reinit": begin
+          for (int n = 0; n < 8; n++) void'(add_pulse(256, p10, area[0], 0));
+        end
+        "reenable_short": begin
+          for (int n = 0; n < 8; n++) void'(add_pulse(256, p10, area[0], 0));
+          mcfg.lat_min = ns_to_cycles(1200);
+          mcfg.lat_max = ns_to_cycles(1500);
+        end
+        "reenable_reinit_partial": begin
+          for (int n = 0; n < 8; n++) void'(add_pulse(1024, p10, area[0], 0));
+        end
+        "reenable_partial": begin
+          for (int n = 0; n < 7; n++) void'(add_pulse(2048, 2 * 2048 + 3000, area[3], 0));
+          mcfg.lat_min = ns_to_cycles(1200);
+          mcfg.lat_max = ns_to_cycles(1500);
+        end
+        "reenable_window": begin
+          // The held pulse's window opens while enable is still low
+          for (int n = 0; n < 7; n++) void'(add_pulse(2048, 2 * 2048 + 3000, area[3], 0));
+          demod_in_drain = 1;
+        end
         default: fail($sformatf("unknown test %s", test));
       endcase
     endfunction
@@ -725,6 +765,89 @@ package tb_streamer_pkg;
         $display("cycle %0d: clearing enable in pulse %0d", now, req_pulse);
         enable = 0;
       end
+      if (test.len() > 8 && test.substr(0, 8) == "reenable_") reenable_hooks();
+    endfunction
+
+    // Tell whether every write attempt of a pulse is resolved
+    function bit pulse_writes_resolved(int pulse);
+      int made;
+      foreach (attempts[i]) begin
+        if (attempts[i].pulse != pulse) continue;
+        made++;
+        if (attempts[i].state == ATT_AMBIGUOUS) return 0;
+        if (attempts[i].state == ATT_ACCEPTED && attempts[i].b_cycle < 0) return 0;
+      end
+      return made == pulses[pulse].bursts();
+    endfunction
+
+    // Clear enable while the held pulse is launched but not yet asked for, and set it again
+    function void reenable_hooks();
+      pulse_plan held;
+      pulse_plan prev;
+      bit go;
+      held = pulses[HeldPulse];
+      prev = pulses[HeldPulse - 1];
+
+      // Start the drain once the chosen part of the read-ahead is issued
+      if (drain_start < 0) begin
+        case (test)
+          "reenable_ahead", "reenable_reinit": go = reads.exists(key(HeldPulse, held.bursts() - 1));
+          "reenable_partial", "reenable_window": begin
+            go = reads.exists(key(HeldPulse, PrefetchSlots - 1)) && pulse_writes_resolved(HeldPulse - 1);
+          end
+          "reenable_reinit_partial": begin
+            go = req_pulse == HeldPulse - 1 && req_bin == prev.length / 4 + 1;
+          end
+          "reenable_short": begin
+            go = attempt_of.exists(key(HeldPulse - 1, prev.bursts() - 1))
+                && attempt_of[key(HeldPulse - 1, prev.bursts() - 1)].b_cycle >= 0;
+          end
+          default: go = 0;
+        endcase
+        if (go) begin
+          enable = 0;
+          drain_start = now;
+          reads_open_at_drain = reads_open;
+          $display("cycle %0d: clearing enable, pulse %0d launched with %0d of its %0d bursts read, %0d reads open",
+                   now, HeldPulse, reads_of(HeldPulse, now), held.bursts(), reads_open);
+        end
+        return;
+      end
+      if (drain_end >= 0) return;
+
+      if (vif.idle && idle_cycle < 0) begin
+        idle_cycle = now;
+        $display("cycle %0d: idle after the drain", now);
+        check_drained();
+      end
+
+      // Set enable again, before the held pulse's window or inside it
+      case (test)
+        "reenable_short": go = now == drain_start + ShortDrain;
+        "reenable_window": go = held.req_start >= 0 && now == held.start + 2 * longint'(WindowRiseBin);
+        default: go = idle_cycle >= 0;
+      endcase
+      if (!go) return;
+      if (test == "reenable_reinit") reinit_held();
+      enable = 1;
+      drain_end = now;
+      $display("cycle %0d: setting enable, %0d reads open, %0d bins of pulse %0d asked", now, reads_open,
+               held.bins_asked, HeldPulse);
+    endfunction
+
+    // Rewrite the held pulse's entry as reinitialized, as the ARM after a drain does
+    function void reinit_held();
+      epoch = now + 1;
+      rewrite_cycle = now;
+      restart_plan(HeldPulse, pulses[HeldPulse].start, 0);
+      $display("cycle %0d: pulse %0d is now reinitialized", now, HeldPulse);
+    endfunction
+
+    // Count the reads of a pulse raised up to a cycle
+    function int reads_of(int pulse, longint cycle);
+      int count;
+      foreach (reads[k]) if (reads[k].pulse == pulse && reads[k].ar_raise <= cycle) count++;
+      return count;
     endfunction
 
     // ---------------------------------------------------------------
@@ -817,6 +940,14 @@ package tb_streamer_pkg;
         fail($sformatf("AR %h out of order or outside the area, expected pulse %0d burst %0d at %h",
                        ar.addr, rd_pulse, rd_burst, p.burst_addr(rd_burst)));
       end
+
+      // A burst is read again only after a pulse has made its write attempt to it
+      if (read_unwritten.exists(longint'(ar.addr))) begin
+        fail($sformatf("AR %h repeats a read with no write attempt to its burst since", ar.addr));
+      end
+      read_unwritten[longint'(ar.addr)] = 1;
+      ars_raised++;
+      if (reads.exists(key(rd_pulse, rd_burst))) fail($sformatf("pulse %0d burst %0d read twice", rd_pulse, rd_burst));
 
       // Read-after-write interlock; a predecessor cut short by a reset made no attempt to wait for
       if (!attempt_of.exists(key(rd_pulse - 1, rd_burst))) begin
@@ -1027,6 +1158,7 @@ package tb_streamer_pkg;
 
       attempts.push_back(a);
       attempt_of[key(a.pulse, a.burst)] = a;
+      read_unwritten.delete(a.addr);
       if (!enable) mark_dropped(a, ATT_DROPPED);
       else if (held_loose >= WriteBufferBursts) mark_dropped(a, ATT_DROPPED);
       else if (held_strict >= WriteBufferBursts) a.state = ATT_AMBIGUOUS;
@@ -1079,7 +1211,7 @@ package tb_streamer_pkg;
       if (req_pulse >= pulses.size()) return req;
       p = pulses[req_pulse];
       if (p.phantom) return req;
-      if (req_bin == 0 && !enable) return req;
+      if (req_bin == 0 && !enable && !demod_in_drain) return req;
       if (now != p.start + 2 * longint'(req_bin)) return req;
       req.valid = 1;
       req.sop = req_bin == 0;
@@ -1264,6 +1396,7 @@ package tb_streamer_pkg;
     // Forget everything in flight, as a reset of the block does
     function void reset_tracking(bit partner);
       reads.delete();
+      read_unwritten.delete();
       ar_order.delete();
       reads_open = 0;
       rerr_expect.delete();
@@ -1324,6 +1457,13 @@ package tb_streamer_pkg;
       mem.apply(rsp);
       check_port(req, rsp);
       mem.update(now, req);
+
+      // Rewrite the entry only after this cycle's AR is checked, because ARVALID of this cycle was
+      // decided on the old entry
+      if (test == "reenable_reinit_partial" && drain_end >= 0 && rewrite_cycle < 0
+          && now == drain_end + RewriteDelay) begin
+        reinit_held();
+      end
       if (mcfg.just_in_time && req.ar_valid && mem.ar_ready && ar_order.size() > 0) begin
         time_beats(mem.reads[$], ar_order[$]);
       end
@@ -1468,6 +1608,120 @@ package tb_streamer_pkg;
       end
     endfunction
 
+    // Check one write attempt per burst, and a B for each accepted one
+    function void check_written_once(int first, int last);
+      int made[longint];
+      int accepted;
+      int dropped;
+      foreach (attempts[i]) begin
+        longint id;
+        if (attempts[i].pulse < first || attempts[i].pulse > last) continue;
+        id = key(attempts[i].pulse, attempts[i].burst);
+        made[id] = made.exists(id) ? made[id] + 1 : 1;
+        if (attempts[i].state == ATT_ACCEPTED) begin
+          accepted++;
+          if (attempts[i].b_cycle < 0 || attempts[i].w_beats != BurstBeats) begin
+            fail($sformatf("pulse %0d burst %0d accepted but not written", attempts[i].pulse, attempts[i].burst));
+          end
+        end else begin
+          dropped++;
+        end
+      end
+      for (int n = first; n <= last; n++) begin
+        for (int k = 0; k < pulses[n].bursts(); k++) begin
+          if (!made.exists(key(n, k))) fail($sformatf("pulse %0d burst %0d made no write attempt", n, k));
+          else if (made[key(n, k)] != 1) begin
+            fail($sformatf("pulse %0d burst %0d made %0d write attempts", n, k, made[key(n, k)]));
+          end
+        end
+      end
+      $display("pulses %0d to %0d: %0d bursts written, %0d dropped or discarded", first, last, accepted, dropped);
+    endfunction
+
+    // Targets of the re-enable runs
+    function void reenable_finish();
+      pulse_plan held;
+      int last;
+      int early;
+      int late;
+      held = pulses[HeldPulse];
+      last = pulses.size() - 2;
+      if (drain_start < 0 || drain_end < 0) begin
+        fail("the drain around the held pulse never happened");
+        return;
+      end
+
+      // Split the held pulse's reads at the drain
+      foreach (reads[k]) begin
+        if (reads[k].pulse != HeldPulse) continue;
+        if (reads[k].ar_raise <= drain_start) early++;
+        else if (reads[k].ar_raise > drain_end) late++;
+        else fail($sformatf("pulse %0d burst %0d read during the drain", HeldPulse, reads[k].burst));
+      end
+      $display("pulse %0d: %0d bursts read before the drain and %0d after it, %0d reads open when it started",
+               HeldPulse, early, late, reads_open_at_drain);
+      $display("pulse %0d: HIT %0d, LATE %0d, SKIPPED %0d, STALE %0d, REINIT %0d", HeldPulse, held.counts[REC_HIT],
+               held.counts[REC_LATE], held.counts[REC_SKIPPED], held.counts[REC_STALE], held.counts[REC_REINIT]);
+      if (ars_raised != reads.num()) fail($sformatf("%0d ARs for %0d bursts", ars_raised, reads.num()));
+      check_written_once(HeldPulse - 1, last);
+
+      // Place the drain against the held pulse's window
+      if (test == "reenable_window") begin
+        if (idle_cycle < 0 || idle_cycle >= held.req_start) fail("not idle before the held pulse's window");
+        if (drain_end <= held.req_start) fail("enable set again before the held pulse's window");
+      end else begin
+        if (held.req_start < 0 || drain_end >= held.req_start) begin
+          fail("enable not set again before the held pulse's window");
+        end
+        if (test != "reenable_short" && idle_cycle < 0) fail("idle_o never rose in the drain");
+      end
+
+      case (test)
+        "reenable_ahead": begin
+          if (early != held.bursts() || late != 0) fail("the held pulse was not read ahead whole, once");
+        end
+        "reenable_partial", "reenable_short": begin
+          if (early == 0 || early == held.bursts()) fail("the drain did not split the held pulse's reads");
+          if (early + late != held.bursts()) fail("the held pulse's bursts were not all read once");
+          if (reads_open_at_drain == 0) fail("no read was open when the drain started");
+        end
+        "reenable_reinit": begin
+          if (held.counts[REC_REINIT] != held.length) fail("the held pulse was not reinitialized");
+          if (late != 0) fail("the reinitialized pulse was read");
+        end
+        "reenable_reinit_partial": begin
+          if (held.counts[REC_REINIT] != held.length) fail("the held pulse was not reinitialized");
+          if (early == 0 || early == held.bursts()) fail("the drain did not split the held pulse's reads");
+          foreach (reads[k]) begin
+            if (reads[k].pulse == HeldPulse && reads[k].ar_raise > rewrite_cycle) begin
+              fail($sformatf("pulse %0d burst %0d read after its entry was rewritten", HeldPulse, reads[k].burst));
+            end
+          end
+        end
+        "reenable_window": begin
+          if (early != PrefetchSlots) fail("the prefetch was not full when the drain started");
+          if (late != held.bursts() - WindowRiseBin / RecordsPerBurst - 1) begin
+            fail($sformatf("%0d bursts of the held pulse read after enable rose", late));
+          end
+          if (held.counts[REC_HIT] < PrefetchSlots * RecordsPerBurst || held.counts[REC_LATE] == 0
+              || held.counts[REC_SKIPPED] == 0) begin
+            fail("the held pulse did not get HIT, LATE and SKIPPED bins");
+          end
+          if (pulses[HeldPulse + 1].counts[REC_STALE] == 0) fail("no STALE bin after the dropped writes");
+        end
+        default: ;
+      endcase
+
+      // Check every other pulse served in full
+      for (int n = 1; n <= last; n++) begin
+        if (n == HeldPulse && test inside {"reenable_window", "reenable_reinit", "reenable_reinit_partial"}) continue;
+        if (n == HeldPulse + 1 && test == "reenable_window") continue;
+        if (pulses[n].counts[REC_HIT] != pulses[n].length) begin
+          fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, pulses[n].counts[REC_HIT], pulses[n].length));
+        end
+      end
+    endfunction
+
     // End-of-test checks and the per-test targets
     function void finish();
       int invalid;
@@ -1527,7 +1781,7 @@ package tb_streamer_pkg;
           if (!restarted) fail("the block was never restarted");
           if (pulses[$-1].counts[REC_HIT] != pulses[$-1].length) fail("no recovery after the reset");
         end
-        default: ;
+        default: if (test.len() > 8 && test.substr(0, 8) == "reenable_") reenable_finish();
       endcase
 
       if (errors == 0) $display("TEST PASSED");
