@@ -57,7 +57,7 @@ The one-bin margin of the window check costs no adder. It is added by setting bi
 
 The selection check is rewritten as TRACE_COUNT·TRACE_STRIDE < WIN_LENGTH - TRACE_START + TRACE_STRIDE, which holds exactly when TRACE_START + (TRACE_COUNT - 1)·TRACE_STRIDE < WIN_LENGTH for a count of at least 1. This avoids a decrement in front of the multiply, so the partial products are formed in stage 1 and summed in stage 2, and stage 3 holds only the compare. The high-by-high partial product is not formed. When it would be 2 or more, the product is at least 2^19 and exceeds any bound, so the set fails. When it is exactly 1, 2^18 is added to the sum.
 
-A settle counter restarts at every shadow write and every ring write and counts up to 3. The verdict is current once the counter has reached 3. Because shadow writes are refused while APPLY is pending and every APB transfer takes two cycles, the set is stable at least two cycles before any launch that can capture it, and an assertion checks that the verdict is current at every capture.
+A settle counter restarts at every shadow write, every LAUNCH_MODE write and every ring write and counts up to 3. The verdict is current once the counter has reached 3. Because shadow writes are refused while APPLY is pending and every APB transfer takes two cycles, the set is stable at least two cycles before any launch that can capture it, and an assertion checks that the verdict is current at every capture.
 
 The checks run only once per APPLY or ARM that uses them, but they cannot be spread over more cycles to share one multiplier or adder. A shadow write in access cycle A - 2, CMD.APPLY in A and a launch in A + 1 is legal, and its verdict is read in A + 2, so the three stages are the most that the register map allows. A longer check would have to delay the APPLY capture or the ARM decision, which are stated in the register map. For the same reason each stage keeps its own partial products and adds.
 
@@ -86,12 +86,14 @@ CMD.ARM is checked in its setup cycle against ENABLE, STATUS.ARMED and an ARM st
 Cycle      Action
 =========  ====================================================================================================
 A          ARM written.
-D          First cycle from A + 1 in which the verdict is current and no launch decision is being taken (A + 2 at the latest).
-D          With no reason bit set, the shadow set is written into ``ring_o[ring_cur_idx_o]`` with reinit and hp_reset set, a pending APPLY is consumed (IRQ APPLIED) and APPLY_STATUS reports the ARM as accepted. Otherwise the ARM is refused with its reason bits and IRQ ARM_REFUSED.
+D          First cycle from A + 1 in which the verdict is current and no launch decision is being taken. It is A + 2 at the latest after a shadow write or a ring write by an earlier ARM. It is later only when a launch that the scheduler let out right behind a disarm falls just before the ARM, because the verdict then waits for that launch's ring write.
+D          With no reason bit set, the shadow set is written into ``ring_o[ring_cur_idx_o]`` with reinit and hp_reset set, a pending APPLY is consumed (IRQ APPLIED) and APPLY_STATUS reports the ARM as accepted. Otherwise the ARM is refused with its reason bits and IRQ ARM_REFUSED, and a pending APPLY is rejected with the same bits and IRQ REJECTED. APPLY_PENDING clears either way, unless CMD.APPLY is written in D.
 D + 1      ``sched_cmd_o.arm`` is high for one cycle, and the entry is already visible to the scheduler.
 =========  ====================================================================================================
 
-When the scheduler answers with ``sched_events_i.arm_refused`` (T0 out of range), APPLY_STATUS reports the ARM as refused with reason 0 and IRQ ARM_REFUSED is set. The ring entry that was written stays in place and is never launched. Clearing ENABLE or CMD.DISARM in the decision cycle drops the arm pulse.
+When the scheduler answers with ``sched_events_i.arm_refused`` (T0 out of range), APPLY_STATUS reports the ARM as refused with reason 0 and IRQ ARM_REFUSED is set. The ring entry that was written stays in place and is never launched. Clearing ENABLE or CMD.DISARM in the decision cycle drops the arm pulse but not the decision, so the ring entry, APPLY_STATUS and the settled APPLY stay as the decision left them.
+
+The decision settles a pending APPLY whichever way it goes. The APPLY holds the shadow set that the ARM has just checked, because shadow writes are refused while it is pending. If a refused ARM left it pending, the shadow registers would stay locked and every later ARM would be refused on the same set, with no launch to capture the APPLY, so only a reset would free the unit. A CMD.APPLY written in D sets APPLY_PENDING again, because the write has priority over the clear, and it waits for the next launch or the next decision. An ARM refused in its setup cycle never reaches the ring, and CMD.DISARM and an ENABLE clear do not touch APPLY_PENDING.
 
 Configuration ring
 ------------------
@@ -139,7 +141,7 @@ The busy sets mirror the matched-filter rule, with the compressor's own report a
 Assertions
 ----------
 
-The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, no addend or latency write takes effect while the scheduler is armed, every ring entry that is not a copy passed its checks, the current entry holds the current sequence number, ``sched_cmd_o.arm`` is only sent while enabled, the scheduler answers an arm within 16 cycles, an H coefficient is written only into a set that was free in the write's setup cycle, a LAUNCH_MODE write takes effect only when ENABLE was 0 and STATUS.IDLE was 1 in its setup cycle, STATUS.IDLE rises only with a full idle count and only after a cycle with ENABLE low, it is 1 after every cycle with ENABLE low outside a drain, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
+The unit carries concurrent assertions on the facts it relies on: every launch names the current entry and that entry is valid, launches are never on consecutive cycles, no launch arrives while an ARM is deciding, the check verdict is current at every APPLY capture, no shadow write happens while APPLY is pending, an ARM decision leaves no APPLY pending unless CMD.APPLY is written in its cycle, no addend or latency write takes effect while the scheduler is armed, every ring entry that is not a copy passed its checks, the current entry holds the current sequence number, ``sched_cmd_o.arm`` is only sent while enabled, the scheduler answers an arm within 16 cycles, an H coefficient is written only into a set that was free in the write's setup cycle, a LAUNCH_MODE write takes effect only when ENABLE was 0 and STATUS.IDLE was 1 in its setup cycle, STATUS.IDLE rises only with a full idle count and only after a cycle with ENABLE low, it is 1 after every cycle with ENABLE low outside a drain, ``irq_o`` equals the OR of enabled status bits, and a counter never decreases except when cleared and holds once saturated.
 
 Verification
 ------------

@@ -1,7 +1,7 @@
 Registers
 =========
 
-The registers sit behind the APB4 slave. Addresses are byte addresses of 32-bit words, so ``paddr_i[1:0]`` must be zero. Once the block has left reset, every access completes with zero wait states (``pready_o`` is high in every access phase). While the block is in reset ``pready_o`` is low, so an access started in the first cycles after ``rst_ni`` rises waits until the block has left reset. The address is decoded in the setup cycle. ``pprot_i`` is ignored.
+The registers sit behind the APB4 slave. Addresses are byte addresses of 32-bit words, so ``paddr_i[1:0]`` must be zero. From cycle R + 1 every access completes with zero wait states (``pready_o`` is high in every access phase). While the block is in reset and in cycle R ``pready_o`` is low, so an access started in the first cycles after ``rst_ni`` rises waits until cycle R + 1. The address is decoded in the setup cycle. ``pprot_i`` is ignored.
 
 Access rules
 ------------
@@ -59,7 +59,9 @@ Address  Name            Type    Reset        Fields
 0x028    WRITE_REFUSAL   RO      0x0          Last write refused by a timing rule: [0] ARMED, [1] LOOP_EN, [2] STEP_BUSY, [27:16] byte address
 =======  ==============  ======  ===========  ==============================================================
 
-STATUS.IDLE reads 1 after reset and is described under `Reset and drain`_. STATUS.STEP_BUSY is 1 in the three cycles after reset (R to R + 2), from the cycle after the access cycle of an accepted CMD.STEP until the time base has finished that step, and from the cycle after any step or resynchronization starts until the cycle before its cycle J, a restart included (see the timing section). Because it is already 1 in the cycle after the access cycle, a CMD.STEP that follows another one back to back is refused. A write to REF_INTERVAL, SER_LATENCY or ADDEND starts a resynchronization only once the time base is free and, for ADDEND, once the new value has been on the time base's input for four cycles. STEP_BUSY reads 0 until the cycle after that start, so an ADDEND write or a CMD.STEP set up in between is taken. A step or resynchronization whose start meets such an ADDEND write (taken in an access cycle from three cycles before its start cycle to one cycle after it) is restarted on the new addend, which delays its cycle J by up to five cycles and keeps the time exact. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set.
+STATUS.IDLE reads 1 after reset and is described under `Reset and drain`_. STATUS.STEP_BUSY is 1 in the three cycles after reset (R to R + 2), from the cycle after the access cycle of an accepted CMD.STEP until the time base has finished that step, and from the cycle after any step or resynchronization starts until the cycle before its cycle J, a restart included (see the timing section). Because it is already 1 in the cycle after the access cycle, a CMD.STEP that follows another one back to back is refused. A write to REF_INTERVAL, SER_LATENCY or ADDEND starts a resynchronization only once the time base is free and, for ADDEND, once the new value has been on the time base's input for four cycles. STEP_BUSY reads 0 until the cycle after that start, so an ADDEND write or a CMD.STEP set up in between is taken. A step or resynchronization whose start meets such an ADDEND write (taken in an access cycle from three cycles before its start cycle to one cycle after it) is restarted on the new addend, which delays its cycle J by up to five cycles and keeps the time exact.
+
+STATUS.ACTIVE_MF_SET and STATUS.ACTIVE_COMP_SET give the MF_SET and COMP_SET of the next pulse, which are those of the configuration captured by the last ARM that passed its checks or at the last launch, whichever came later. Before the first ARM after reset they are the sets of the reset configuration, both 0. Set 0 of each coefficient memory is then the next pulse's set for the COEF_DATA and H_DATA_Q refusals, and STATUS.COMP_BUSY[0] reads 1 once ENABLE is set.
 
 WRITE_REFUSAL is loaded in the access cycle of every write that a timing rule refuses, and a read whose setup cycle follows that access cycle returns the new value. Bits [2:0] give every timing rule that refused the write, from the conditions of its setup cycle, and [27:16] hold ``paddr_i`` of the write. A bit is set only when its rule applies to the register written:
 
@@ -75,11 +77,13 @@ For example, a REF_INTERVAL write with LOOP_EN at 1 and the scheduler armed load
 
 The reason fields of APPLY_STATUS hold one bit per failed check: bit 0 period, bit 1 window, bit 2 trace selection, bit 3 field range (listed under `APPLY and arming`_). The ARM reason uses the same bits. An ARM refused because ENABLE is 0, because the scheduler is armed, because an earlier ARM is still in progress or because the scheduler finds T0 out of its range reports the reason 0.
 
+``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event sets its IRQ_STATUS bit whatever IRQ_ENABLE holds. A W1C clear in the same cycle as a new event of the same bit leaves the bit set. The cycle from which an event shows in IRQ_STATUS is given under `Counters`_.
+
 ============  =================  ==================================================================
 IRQ bit       Name               Set by
 ============  =================  ==================================================================
 0             APPLIED            An APPLY was captured at a launch, or consumed by ARM
-1             REJECTED           An APPLY failed its checks at a launch
+1             REJECTED           An APPLY failed its checks at a launch or at an ARM
 2             ARM_REFUSED        ARM refused by a check, or by the scheduler's time range
 3             STEP_DISARM        A time step beyond the scheduler's range disarmed it
 4             LATE               A record was late
@@ -208,6 +212,8 @@ Address  Name            Type    Reset        Fields
 0x1C4    COEF_DATA       W       n/a          [15:0] coefficient, taken whatever ``pstrb_i`` holds. A write stores it at COEF_ADDR and increments COEF_ADDR[8:0].
 =======  ==============  ======  ===========  ==============================================================
 
+TP_CTRL controls the test-pattern checkers of the sample path section. A TP_CTRL write acts on the codes that arrive at ``adc_x_i`` and ``adc_y_i`` from its access cycle A on. A write that sets TP_CTRL[0] and keeps TP_CTRL[1] makes the codes of cycle A the first that count towards lock, and a write that clears TP_CTRL[0] makes the codes of cycle A - 1 the last that are checked. A write that changes TP_CTRL[1] unlocks both checkers at the codes of cycle A, and the codes of cycle A + 1 are the first that count towards lock, with the new pattern.
+
 The coefficient memory has no reset value, so every phase of a set must be written before the set is used. The memory stores four taps per word, and the write of tap 4k + 3 stores taps 4k to 4k + 3 together, so always write the 32 taps of a phase in ascending order from tap 0. COEF_DATA reads 0.
 
 While ENABLE is 1 or STATUS.IDLE is 0, a COEF_DATA write is refused when its set is used by the next pulse (STATUS.ACTIVE_MF_SET) or by the most recently launched pulse, because that pulse loads its taps only when its window opens. A refused write leaves COEF_ADDR unchanged. When an APPLY changes MF_SET at launch n, the old set therefore stays refused until launch n + 1. A write whose setup cycle is the cycle of launch n + 1 is still refused, and one whose setup cycle follows it is taken. The most recently launched pulse can belong to an earlier run, so after an ARM its set stays refused until the first launch of the new run.
@@ -217,7 +223,7 @@ After ENABLE is cleared, the last launched pulse can still be waiting for its wi
 Counters
 --------
 
-Every counter is 32 bits wide, saturates at 0xFFFFFFFF and is cleared by a write. A read returns the count as it stood at the start of the access cycle, and an increment in that cycle shows at the next read. A clear in the same cycle as an increment leaves the counter at 1.
+Every counter is 32 bits wide, saturates at 0xFFFFFFFF and is cleared by a write. An event strobe that a unit raises in cycle c adds to its counter and sets its IRQ_STATUS bit at the end of cycle c. A counter read whose access cycle is c + 1 or later and an IRQ_STATUS read whose setup cycle is c + 1 or later include the event, and ``irq_o`` reflects it from cycle c + 1. A counter read whose access cycle is c does not include it. A counter cleared in access cycle c reads 1 afterwards.
 
 =======  =====================  ==========================================
 Address  Name                   Counts
@@ -250,7 +256,7 @@ Address  Name                   Counts
 APPLY and arming
 ----------------
 
-Software writes the shadow configuration and then CMD.APPLY. The set is checked and, at the next launch, captured as the configuration of the pulse after that launch. The launch that captures it is the first launch at least one cycle after the APB write. APPLY_PENDING stays set until then, and writes to the shadow registers are refused while it is set. So an APB write can never meet an APPLY capture, and an APPLY written in the cycle of a launch is captured at the following launch.
+Software writes the shadow configuration and then CMD.APPLY. The set is checked and, at the next launch, captured as the configuration of the pulse after that launch. The launch that captures it is the first launch at least one cycle after the APB write. APPLY_PENDING stays set until then, unless an ARM settles the APPLY first (see below), and writes to the shadow registers are refused while it is set. So an APB write can never meet an APPLY capture, and an APPLY written in the cycle of a launch is captured at the following launch.
 
 The checks are:
 
@@ -263,7 +269,27 @@ The margin is needed because launches fall on the serializer grid. The spacing o
 
 A set that passes is applied, APPLY_STATUS reports it and IRQ APPLIED is set. A set that fails leaves the configuration in force, APPLY_STATUS gives the failed checks and IRQ REJECTED is set. Either way APPLY_PENDING clears.
 
-CMD.ARM runs the same checks on the shadow set. When they pass, the set is captured as the first pulse's configuration, the scheduler is armed with T0 and any pending APPLY is consumed (IRQ APPLIED). When they fail, or ENABLE is 0, or the scheduler is already armed, or an earlier ARM is still in progress, or the scheduler finds T0 outside its range, the arm is refused, APPLY_STATUS gives the reason and IRQ ARM_REFUSED is set. An ARM is in progress from its access cycle until STATUS.ARMED is set or IRQ ARM_REFUSED is raised for it, at most 14 cycles after its access cycle. The first pulse after arming is always a reinitialized pulse. CMD.DISARM and clearing ENABLE disarm the scheduler at once.
+CMD.ARM runs the same checks on the shadow set. It is first checked in its setup cycle, and refused there while ENABLE is 0, while the scheduler is armed or while an earlier ARM is in progress (see `Access rules`_). An ARM that is taken is decided on its checks in cycle D, the first cycle after its access cycle A that is at least four cycles after the access cycle of the last write taken into a shadow register or LAUNCH_MODE, at least four cycles after the decision of an earlier accepted ARM, and at least five cycles after the last launch. D is A + 1 unless one of these falls just before the ARM. A shadow write or an accepted ARM that was cancelled at once delays D to A + 2 at most. A launch can delay it further, and a launch can fall just before an ARM only right after the scheduler was disarmed. The outcome is written at the end of D and reads back from D + 1.
+
+===========  ====================================================  ====================================================
+Checks       ARM                                                   Pending APPLY
+===========  ====================================================  ====================================================
+Pass         Accepted, APPLY_STATUS[8]. The shadow set is the      Consumed, APPLY_STATUS[0] and IRQ APPLIED
+             first pulse's configuration, and the scheduler is
+             armed with T0.
+Fail         Refused, APPLY_STATUS[9] with the failed checks in    Rejected, APPLY_STATUS[1] with the same reason in
+             [15:12], and IRQ ARM_REFUSED                          [7:4], and IRQ REJECTED
+===========  ====================================================  ====================================================
+
+A pending APPLY holds the same set as the ARM, because shadow writes are refused while it is pending, so it shares the ARM's outcome. When it is rejected, STATUS.APPLY_PENDING reads 0 from D + 1 unless CMD.APPLY is written again in D, and a shadow write whose setup cycle is D + 1 or later is then taken, so the set can be corrected. Without a pending APPLY the decision leaves APPLY_STATUS[7:0] unchanged. Only a decided ARM settles a pending APPLY. An ARM refused in its setup cycle leaves it pending, and so do CMD.DISARM and clearing ENABLE. An APPLY whose access cycle is D or later stays pending and is settled by the next launch or the next decided ARM, and an APPLY that was already pending is settled in D as above.
+
+An accepted ARM is answered by the scheduler in D + 11. Either a STATUS read whose setup cycle is D + 11 or later shows ARMED, or the scheduler finds T0 outside its range and refuses the arm in D + 11, which APPLY_STATUS reports as a refusal with reason 0 and which raises IRQ ARM_REFUSED. The first pulse after arming is always a reinitialized pulse. An ARM is in progress from its access cycle through D + 11 when it is accepted, and through D when it is refused, unless a CMD.DISARM or an ENABLE clear ends it earlier in its access cycle. A second ARM whose setup cycle falls in that span is refused with reason 0.
+
+APPLY_STATUS[15:8] is written by every ARM outcome: in D by the decision, in the access cycle of an ARM refused in its setup cycle for one of the reasons above, and in D + 11 by the scheduler's refusal. The scheduler's acceptance does not write it. A second ARM refused while the first is in progress is therefore reported, as refused with reason 0, when its access cycle follows D, even if the first ARM then arms the scheduler (STATUS.ARMED shows that). When its access cycle is D or earlier, the first ARM's decision is reported.
+
+CMD.DISARM and clearing ENABLE disarm the scheduler at once. One whose access cycle is D or later leaves APPLY_STATUS and the settled APPLY as the decision left them. If its access cycle is D + 9 or earlier, the scheduler never answers an accepted ARM, so STATUS.ARMED stays 0, no IRQ ARM_REFUSED is raised and APPLY_STATUS keeps reporting the ARM as accepted, even where the scheduler would have refused T0. A CMD.DISARM or ENABLE clear can come before D only when D is later than A + 2. It then drops the ARM without a decision or an event, and a pending APPLY stays pending.
+
+A CMD write with both ARM and DISARM set is checked as an ARM in its setup cycle. While ENABLE is 0, the scheduler is armed or an ARM is in progress, it is refused as a whole, as any refused ARM is, and the scheduler stays armed. Otherwise it disarms the scheduler, and the ARM is dropped without a decision, an event or a change of APPLY_STATUS.
 
 Reset and drain
 ---------------
@@ -273,6 +299,8 @@ STATUS.IDLE is 1 when ENABLE is 0 and the capture, the pulse compressor, the sta
 IRQ IDLE is set in the cycle in which STATUS.IDLE rises after ENABLE has been 1, so it marks the end of a drain. A reset of the block alone is safe once STATUS.IDLE is 1.
 
 STATUS.IDLE reads 1 from the first cycle after reset until ENABLE is set, whatever the units report, because reset empties the sample path and no pulse can be in flight before ENABLE. The units can report busy for a few cycles after reset, and this does not show in STATUS.IDLE. After a completed drain STATUS.IDLE stays 1 in the same way until ENABLE is set again. A CTRL write that sets ENABLE in access cycle A makes STATUS.IDLE read 0 for every read whose setup cycle is A + 2 or later.
+
+ENABLE can be set again before a drain is over. A pulse that was launched before ENABLE was cleared and whose window opens after ENABLE is set again is served as a normal pulse. The bursts that were read for it before the drain are served from the prefetch, the rest are read once after ENABLE rises, and every bin whose read arrives in time is HIT (see the state streamer section). The first pulse after the next ARM is still a reinitialized pulse.
 
 Chirped launch and pulse compression
 ------------------------------------
@@ -301,7 +329,7 @@ LAUNCH_MODE, DAC_LATENCY and the H registers are not shadowed. In gate mode the 
 Set rule
 ~~~~~~~~
 
-Set s is busy, and STATUS.COMP_BUSY[s] reads 1, when ENABLE is 1 or STATUS.IDLE is 0 and set s is the COMP_SET of the next pulse (STATUS.ACTIVE_COMP_SET), of the most recently launched pulse, or of a pulse in flight in the compressor. A write to H_DATA_Q is refused with PSLVERR while APPLY is pending, or when the set in H_ADDR[10] is busy, as they stand in the setup cycle. A refused write stores nothing and leaves H_ADDR unchanged. A write that is taken reaches the H memory two cycles after its access cycle and is used by every pulse whose first H read comes after that. When an APPLY changes COMP_SET at launch n, the old set is busy at least until launch n + 1 and then until pulse n has made its last H read, about D cycles after its last input bin. Once STATUS.IDLE is 1 with ENABLE 0, both sets are writable. The rule is the same in gate mode.
+Set s is busy, and STATUS.COMP_BUSY[s] reads 1, when ENABLE is 1 or STATUS.IDLE is 0 and set s is the COMP_SET of the next pulse (STATUS.ACTIVE_COMP_SET), of the most recently launched pulse, or of a pulse in flight in the compressor. A write to H_DATA_Q is refused with PSLVERR while APPLY is pending, or when the set in H_ADDR[10] is busy, as they stand in the setup cycle. A refused write stores nothing and leaves H_ADDR unchanged. A write that is taken reaches the H memory two cycles after its access cycle and is used by every pulse whose first H read comes after that. When an APPLY changes COMP_SET at launch n, the old set is busy at least until launch n + 1 and then until pulse n has made its last H read. STATUS.COMP_BUSY[s] shows when the set is free. Once STATUS.IDLE is 1 with ENABLE 0, both sets are writable. The rule is the same in gate mode.
 
 The H memory has no reset value, so write all 1,024 coefficients of a set before a pulse uses it.
 
