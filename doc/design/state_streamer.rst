@@ -35,12 +35,14 @@ The read pointer names the next burst to read: the pulse's ring index, seq, burs
 - When it has passed the last burst of the pulse that the demodulator is in (or that pulse has nothing to read), it is loaded with the next ring entry at burst 0. This is the read-ahead across the pulse boundary. It waits until the demodulator has reached the pulse, because only then is the next entry due, and until that entry is valid and holds the next seq, so a stale entry is never read.
 - At a bin 0 request of a pulse that it does not point to (or to the pulse after), it is loaded with that pulse at burst 1.
 
-Each request of the pointer's pulse moves the pointer past the requested burst if it is not already past it, which is how a burst whose bins have started is skipped. The jump is a single 13-bit increment of the request's burst index, so a pointer that fell behind catches up in one cycle. While ``enable_i`` is low the pointer is invalid, and the next bin 0 request loads it again.
+Each request of the pointer's pulse moves the pointer past the requested burst if it is not already past it, which is how a burst whose bins have started is skipped. The jump is a single 13-bit increment of the request's burst index, so a pointer that fell behind catches up in one cycle.
+
+The pointer keeps its place while ``enable_i`` is low, and only the issue waits for ``enable_i``. The slots that it has filled for a launched pulse stay valid through a drain, and a pointer that was cleared would reopen that pulse at burst 1 and read its first bursts a second time. Because the pointer moves on during a drain, it can stand on the ring entry of the pulse that the next ARM rewrites as reinitialized with the same seq. The pointer therefore compares that entry with its own seq in every cycle. In the cycle in which the entry reads reinitialized, the issue is held off, and the pointer is marked as having nothing to read, so the entry's bin 0 request flushes the reads already made for it.
 
 Issue
 ~~~~~
 
-A read is issued in a cycle without a registered request when the pointer is valid, not on a reinitialized pulse and not past its last burst, fewer than 32 slots are in use, the interlock allows it, the AR register is free, and the failed-write map has no update waiting. Skipping the request cycles halves the issue rate to one AR every two cycles, which is 32 times the needed rate, and it keeps the pointer update and the issue decision apart.
+A read is issued in a cycle without a registered request when the pointer is valid, not on a reinitialized pulse (its own flag or the entry it stands on) and not past its last burst, fewer than 32 slots are in use, the interlock allows it, the AR register is free, and the failed-write map has no update waiting. Skipping the request cycles halves the issue rate to one AR every two cycles, which is 32 times the needed rate, and it keeps the pointer update and the issue decision apart.
 
 The issue writes the AR register (address ``{base + burst[11:3], burst[2:0], 9'b0}``, one 28-bit add), and writes the slot entry at the allocation pointer with the low four bits of the seq and the burst index. It also sends a lookup of the burst's map bit, and the answer is written into the slot entry three cycles later.
 
@@ -207,7 +209,7 @@ When the drop was queued ahead of a resolution of the same cycle (a planted faul
 Timing
 ------
 
-The deepest paths are expected in the issue decision (a 16-bit seq difference and a 13-bit compare, and two 6-bit pointer differences, feeding the AR register enable and the slot writes), the selection of the map bit from the map RAM output (6 levels of 2-to-1 selection into a register), and the supersede check (64 12-bit equality compares from the registered drop index). Each path has one narrow add at most.
+The deepest paths are expected in the issue decision (a 16-bit seq difference and a 13-bit compare, two 6-bit pointer differences and the 16-bit seq compare of the ring entry under the pointer, feeding the AR register enable and the slot writes), the selection of the map bit from the map RAM output (6 levels of 2-to-1 selection into a register), and the supersede check (64 12-bit equality compares from the registered drop index). Each path has one narrow add at most.
 
 The unit alone was synthesized with ``make synth JD_DESIGN=jd_state_streamer`` and timed at the synthesis stage, before placement, with the port budgets of the block's constraints.
 
@@ -247,6 +249,9 @@ a_read_after_write                      An issued read's previous-pulse attempt 
 a_ar_interlock                          An issued read passed the pointer interlock
 a_ar_enable, a_aw_enable                No AR or AW loaded while ``enable_i`` is low
 a_ar_reinit                             No read for a reinitialized pulse
+a_ar_rewritten                          No read for a pulse whose ring entry has been rewritten as reinitialized
+a_rd_kept                               The read pointer is valid whenever a pulse has been asked for, drains included
+a_rd_on_slots                           A pulse whose reads wait in the slots finds the read pointer on it at its bin 0 request
 a_ar_stable, a_aw_stable, a_w_stable    VALID held until READY with a stable payload
 a_reset_quiet                           No VALID or READY raised while reset is held
 a_rsp_latency                           A response exactly RecReadLatency cycles after each request

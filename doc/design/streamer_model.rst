@@ -17,7 +17,7 @@ Model                  Size                                                     
                        write-buffer slot, two writes outstanding, a 1-bit tag               and response entries
 =====================  ==================================================================  ==============================
 
-In the message model the manager raises AR and AW while enabled, sends W from the cycle its AWVALID is raised, and takes R and B. The subordinate either accepts an AW at once or waits for that burst's W data, which AXI4 allows. Any beat that the receiving side does not expect in its state (an R with no read open, RLAST or WLAST on the wrong beat, a B before its W data) is an assertion.
+In the message model the manager raises AR and AW while enabled, sends W from the cycle its AWVALID is raised, and takes R and B. ENABLE can be set and cleared at any time, also before a drain has reached idle. The subordinate either accepts an AW at once or waits for that burst's W data, which AXI4 allows. Any beat that the receiving side does not expect in its state (an R with no read open, RLAST or WLAST on the wrong beat, a B before its W data) is an assertion.
 
 In the pipeline model one rule is one bin slot. It takes the previous bin's new record from the gauge side and answers the current bin with HIT, LATE, SKIPPED, STALE, RERR or REINIT. Between two slots the memory side can accept reads, return R beats with or without an error, accept write bursts and return B with OKAY or SLVERR, in any order and any number, so every latency and every stall is covered. The streamer side likewise issues a read or a write at any time its rules allow, not only at the earliest. The model keeps, per burst, which pulse wrote the memory's content, and the failed-write map. Pulse 0 is reinitialized, and each of pulses 1 to 3 either is or is not.
 
@@ -44,13 +44,13 @@ deadlock                                             both            No state wi
 Results
 -------
 
-These figures are from ``make model`` on two threads.
+These figures are from ``make model`` on two threads on a shared machine, whose load sets the time.
 
 =====================  ========  ===========  ==========  ===========
 Model                  Result    States       Rules       Time
 =====================  ========  ===========  ==========  ===========
-``axi_messages.m``     pass      6,400        30,492      below 1 s
-``record_pipeline.m``  pass      2,144,982    12,452,652  46 to 52 s
+``axi_messages.m``     pass      6,400        33,684      below 1 s
+``record_pipeline.m``  pass      2,144,982    12,452,652  31 to 107 s
 =====================  ========  ===========  ==========  ===========
 
 The script also runs copies of the models with deliberate faults switched on, and it fails unless each copy finds the error listed. These faults exist only in those copies. Each one removes a rule of the specification, its counterexample shows why the rule is needed, and the testbench run in the last column covers that case.
@@ -60,7 +60,7 @@ Copy                      Deliberate fault                      Error found     
 ========================  ====================================  ==================================  ============================
 axi_reset_alone           Block reset alone while traffic is    idle leaves nothing in flight       streamer_drain,
                           in flight                                                                 streamer_reset_mid
-axi_w_waits_aw            WVALID waits for AWREADY              deadlock                            streamer_wfirst
+axi_w_waits_aw            WVALID waits for AWREADY              drain can always reach idle         streamer_wfirst
 pipe_no_map               Map ignored, tag check only           stale record accepted as hit        streamer_dr3_slverr,
                                                                                                     streamer_dr3_awready
 pipe_okay_clears          Every OKAY clears the bit             clear map bit means memory is       streamer_superseded
@@ -72,7 +72,7 @@ pipe_no_raw               Read issued before the previous       stale record acc
                           pulse's write is resolved
 ========================  ====================================  ==================================  ============================
 
-The counterexamples are short. Without the map, a burst whose writes fail twice holds a record two pulses old whose 1-bit tag matches (sixteen failed writes with the 4-bit tag). When a drop leaves the bit set and an older write of the same burst then returns OKAY and clears it, the next pulse accepts the older record. The same happens when the older write is still waiting in the write buffer at the drop, so a drop must supersede every older write of its burst that has not returned B, issued or not. A read issued before the previous pulse's write is resolved can return memory that was never written, whose tag matches by chance.
+Because ENABLE can always be set or cleared in the message model, a port that can no longer move shows up there as a violation of the liveness property, not as a state without an enabled rule. The counterexamples are short. Without the map, a burst whose writes fail twice holds a record two pulses old whose 1-bit tag matches (sixteen failed writes with the 4-bit tag). When a drop leaves the bit set and an older write of the same burst then returns OKAY and clears it, the next pulse accepts the older record. The same happens when the older write is still waiting in the write buffer at the drop, so a drop must supersede every older write of its burst that has not returned B, issued or not. A read issued before the previous pulse's write is resolved can return memory that was never written, whose tag matches by chance.
 
 Decisions
 ---------
@@ -100,7 +100,7 @@ The Yosys front end takes immediate assertions and concurrent assertions of one 
 Harnesses
 ~~~~~~~~~
 
-The streamer harness (``streamer.sby``, module ``jd_stream_formal``) builds the small configuration of the state streamer specification: 2 prefetch slots, a write buffer of 2 bursts, at most 2 writes outstanding and the failed-write map in 64 words of flops. Bursts keep their product size of 16 beats and 32 records. Pulses have 96 bins (three bursts) and start whenever a free input asks after the last one ended, with one request every two cycles and the gauge record 4 cycles after each request. Whether a pulse is reinitialized is free, fixed when its ring entry first appears. ENABLE can fall in any cycle, after which no pulse is launched and the streamer drains until the next reset. A reset can come in any cycle, also in mid-pulse, and resets the subordinate and the gauge delay line with the device. The memory side follows AXI4 and is free otherwise, with any response code, so records can arrive after their bins, writes can be held until attempts are dropped, and B and R errors set the failed-write map and reach its lookups. The harness launches at most 16,384 pulses after each reset, so that the 16-bit sequence numbers never wrap (see what the proofs leave out).
+The streamer harness (``streamer.sby``, module ``jd_stream_formal``) builds the small configuration of the state streamer specification: 2 prefetch slots, a write buffer of 2 bursts, at most 2 writes outstanding and the failed-write map in 64 words of flops. Bursts keep their product size of 16 beats and 32 records. Pulses have 96 bins (three bursts) and start whenever a free input asks after the last one ended, with one request every two cycles and the gauge record 4 cycles after each request. Whether a pulse is reinitialized is free when its ring entry first appears, and in any cycle the entry of a pulse whose bin 0 has not been asked for can be rewritten as reinitialized with the same seq, as an ARM does. ENABLE can fall and rise again in any cycle, and a window can open while it is low. A reset can come in any cycle, also in mid-pulse, and resets the subordinate and the gauge delay line with the device. The memory side follows AXI4 and is free otherwise, with any response code, so records can arrive after their bins, writes can be held until attempts are dropped, and B and R errors set the failed-write map and reach its lookups. The harness launches at most 16,384 pulses after each reset, so that the 16-bit sequence numbers never wrap (see what the proofs leave out).
 
 The ``order`` task proves these properties by k-induction (smtbmc with bitwuzla, induction length 8), so they hold at every depth, together with every one-expression assertion of the streamer's RTL:
 
@@ -122,10 +122,10 @@ Module                     Invariants
                            attempts not yet resolved, W beats read ahead and their last flags, one burst
                            collected at a time, attempts ascending through the queue from the last AW to the
                            last attempt, records following the bin stream, and the spacing of drops
-``jd_stream_read``         Sequence links of the read pointer, the read pointer past the last read and the
-                           last request of its pulse, the newest slot holding the last read, slots ascending
-                           from the use pointer, the request pipeline, and a burst in arrival only for an
-                           issued read
+``jd_stream_read``         Sequence links of the read pointer, the read pointer valid once a pulse has been
+                           asked for and past the last read and the last request of its pulse, the newest
+                           slot holding the last read, slots ascending from the use pointer, the request
+                           pipeline, and a burst in arrival only for an issued read
 ``jd_state_streamer``      One map lookup in flight for each slot waiting for its bit, and BREADY following
                            the room in the map's queue
 =========================  =================================================================================
@@ -149,7 +149,7 @@ The harness checks these properties:
 
 The read data of the four small RAMs is left free in every cycle in this harness (a ``cutpoint`` command in the script). It only decides between HIT and STALE, which no property here tells apart, so the proof covers every memory content, and the RAM words stay out of each step. The bounded tasks read the RTL without ``FORMAL``, so the RTL's own assertions are not part of them. With them, the bounded run reached only step 175 of 312 in 12 minutes (abc bmc3) or step 118 in 6 minutes (smtbmc), so the bounded run leaves them to ``once_induct`` below. The same exactly-once property runs in simulation as ``a_once_read``, ``a_once_no_late`` and ``a_once_no_drop`` in ``dv/sva/jd_stream_once_sva.sv``, which the streamer testbench binds to ``jd_state_streamer`` with the product bounds of the interface specification. The module also watches the memory side, checks only while every bound has held since reset, ``enable_i`` has stayed high and a reinitialized pulse has started, and prints at the end of a run whether the bounds were kept and how many responses it checked.
 
-``once_induct`` proves the exactly-once properties of this harness at every depth by k-induction (smtbmc with yices, induction length 16). It reads the RTL with ``FORMAL`` defined, so the RTL's own assertions are proved in this environment too, and defines ``ONCE_INDUCT``, which adds the harness's invariants and a witness. Every invariant is an assertion, none is assumed, and the environment keeps the assumptions of ``once`` unchanged. The invariants of ``order`` could not be assumed here, because ``order`` proves them in a different environment (96-bin pulses with free gaps, resets, drains and a ring that follows the pulse being asked for, on a memory side without the exactly-once bounds). They are stated again for this stimulus and asserted:
+``once_induct`` proves the exactly-once properties of this harness at every depth by k-induction (smtbmc with yices, induction length 16). It reads the RTL with ``FORMAL`` defined, so the RTL's own assertions are proved in this environment too, and defines ``ONCE_INDUCT``, which adds the harness's invariants and a witness. Every invariant is an assertion, none is assumed, and the environment keeps the assumptions of ``once`` unchanged. The invariants of ``order`` could not be assumed here, because ``order`` proves them in a different environment (96-bin pulses with free gaps, resets, drains, ARM rewrites and a ring that follows the pulse being asked for, on a memory side without the exactly-once bounds). They are stated again for this stimulus and asserted:
 
 ===================  ======================================================================================
 Group                Invariants
@@ -199,19 +199,19 @@ The same properties run in simulation as ``a_tb_ns_range``, ``a_tb_forward``, ``
 Results
 ~~~~~~~
 
-The streamer rows below are from runs of ``bash dv/formal/run.sh`` with only those tasks and ``FORMAL_JOBS=2`` on a shared 8-core machine, beside other proofs (load average 5 to 20). The last of them, with ``once``, ``once_tight`` and ``reach_once``, took 527 s of wall time. The map rows are from a run of those tasks alone with ``FORMAL_JOBS=3``, at a load average of about 15. The time base rows are from runs of its six tasks with the same script, up to three at a time, at a load average of 8 to 9. ``once_induct`` was run beside ``once`` at a load average of 12 to 15, and took 55 s to 121 s in four runs. With the tasks spread over 8 free cores the wall time of ``make formal`` is set by the longest task, ``once``.
+The streamer rows below are from runs of ``bash dv/formal/run.sh`` on a shared 8-core machine, beside other proofs and simulations at a load average of 10 to 15. ``order``, the sanity and reach tasks and ``once_induct`` ran with ``FORMAL_JOBS=2``, and ``once`` and ``once_tight`` each ran as a task of its own beside them. The map rows are from a run of those tasks alone with ``FORMAL_JOBS=3``, at a load average of about 15. The time base rows are from runs of its six tasks with the same script, up to three at a time, at a load average of 8 to 9. ``once_induct`` was run beside ``once`` at a load average of 12 to 15, and took 55 s to 121 s in four runs. With the tasks spread over 8 free cores the wall time of ``make formal`` is set by the longest task, ``once``.
 
 ========================  ===========================  ==========  ==================================  ==========
 Task                      Engine                       Depth       Result                              Time
 ========================  ===========================  ==========  ==================================  ==========
-``order``                 smtbmc bitwuzla, induction   unbounded   pass                                113 s
-``sanity_reads``          abc bmc3                     40          fails at step 17 as intended        15 s
-``sanity_writes``         abc bmc3                     90          fails at step 76 as intended        93 s
-``reach_drop``            abc bmc3                     24          fails at step 12 as intended        13 s
-``once``                  abc bmc3                     312         pass                                511 s
-``reach_once``            abc bmc3                     312         fails at step 292 as intended       172 s
-``once_tight``            abc bmc3                     160         fails at step 123 as intended       16 s
-``once_induct``           smtbmc yices, k-induction    unbounded   pass                                80 s
+``order``                 smtbmc bitwuzla, induction   unbounded   pass                                285 s
+``sanity_reads``          abc bmc3                     40          fails at step 17 as intended        46 s
+``sanity_writes``         abc bmc3                     90          fails at step 76 as intended        185 s
+``reach_drop``            abc bmc3                     24          fails at step 12 as intended        23 s
+``once``                  abc bmc3                     312         pass                                1,150 s
+``reach_once``            abc bmc3                     312         fails at step 292 as intended       152 s
+``once_tight``            abc bmc3                     160         fails at step 123 as intended       6 s
+``once_induct``           smtbmc yices, k-induction    unbounded   pass                                102 s
 ``map_bit``               smtbmc yices, k-induction    unbounded   pass                                13 s
 ``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
 ``reach_set``             abc bmc3                     20          fails as intended                   2 s
@@ -234,14 +234,14 @@ Task               Engine       Depth      Result                               
 ``once_prove``     abc pdr      unbounded  undecided, stopped at frame 81 by a 600 s limit  600 s
 =================  ===========  =========  ===============================================  ==========
 
-Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response, after 129 s. With the same copy ``once_induct`` is not proved: its induction step fails on the invariant of the use pointer after 102 s. That is the expected result for a faulty design, but not a counterexample, because its base case reaches only 16 steps. ``once`` took from 427 s to 819 s with one or two other tasks beside it at a load average of 5 to 20, so its limit is 2,400 s. The time also depends on the order in which Yosys takes the harness's registers. A move of shared harness logic into another module, which left the netlist the same in size, made ``once`` run past 1,200 s in one try and past 3,000 s in another, so that move was not made. The time of ``once_prove`` was taken with one other task beside it, when the small RAMs still started at zero instead of having free read data. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
+Depth 312 covers every response of both pulses (the last at step 273) and the deadline of the last W beat of the second pulse (step 309), and ``reach_once`` holds a deliberately false assertion that both have happened. In a copy of the RTL in which the read side frees a prefetch slot one request early (a deliberate fault that exists only in that copy), ``once`` fails at step 209 on a SKIPPED response, after 129 s. With the same copy ``once_induct`` is not proved: its induction step fails on the invariant of the use pointer after 102 s. That is the expected result for a faulty design, but not a counterexample, because its base case reaches only 16 steps. ``once`` took from 427 s to 1,150 s with one to three other tasks beside it at a load average of 5 to 20, so its limit is 2,400 s. The time also depends on the order in which Yosys takes the harness's registers. A move of shared harness logic into another module, which left the netlist the same in size, made ``once`` run past 1,200 s in one try and past 3,000 s in another, so that move was not made. The time of ``once_prove`` was taken with one other task beside it, when the small RAMs still started at zero instead of having free read data. With larger bounds (address wait 2, read latency 16, write stall runs of 2, B latency 4, gauge delay 10 and periods of 160 to 200 cycles) abc bmc3 needed minutes per step from the step at which the first read of the second pulse must arrive and did not finish, so the small configuration uses the smaller bounds.
 
 The short-pulse harness (``streamer_map.sby``: ``map``, ``reach_hit``, ``reach_map_stale``) is run only by name as well. In a run of ``make formal FORMAL_TASKS=map`` beside one other proof, at a load average of about 11, abc bmc3 reached step 105 of 112 and was stopped undecided by the 480 s limit of a task.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ``order`` proof holds at every depth, but only within its environment: the small configuration, one window of 96 bins at one state base, a gauge delay of 4 cycles, one request every two cycles, and ENABLE that rises again only through a reset, so a drain followed by a new enable without a reset is not covered. The harness launches at most 16,384 pulses after each reset, which keeps the 16-bit sequence numbers from wrapping. The streamer compares sequence numbers modulo 2^16 (the read interlock takes the sign of their difference), so a write whose B response is held back for 32,768 pulses or more would be taken for a newer one, and the order assertions, which compare sequence numbers for equality, would misjudge a stall of exactly 65,536 pulses. Such stalls are far outside the bounds of the interface specification and are not covered. The proof checks that every response is counted under its status, but not which status is right. The short-pulse harness, which checks every response status, the read-after-write interlock and the map bit over four pulses, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
+The ``order`` proof holds at every depth, but only within its environment: the small configuration, one window of 96 bins at one state base, a gauge delay of 4 cycles, and one request every two cycles. The harness launches at most 16,384 pulses after each reset, which keeps the 16-bit sequence numbers from wrapping. The streamer compares sequence numbers modulo 2^16 (the read interlock takes the sign of their difference), so a write whose B response is held back for 32,768 pulses or more would be taken for a newer one, and the order assertions, which compare sequence numbers for equality, would misjudge a stall of exactly 65,536 pulses. Such stalls are far outside the bounds of the interface specification and are not covered. The proof checks that every response is counted under its status, but not which status is right. The short-pulse harness, which checks every response status, the read-after-write interlock and the map bit over four pulses, does not finish within the CI budget. These cases are covered in simulation by the testbench runs ``streamer_superseded``, ``streamer_superseded_aw``, ``streamer_drain``, ``streamer_dr12_3us`` and ``streamer_stress``.
 
 The exactly-once proofs cover a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. ``once`` is bounded at depth 312. ``once_induct`` holds at every depth, but its stimulus ends after the two pulses, so beyond depth 312 it adds the last read of the read-ahead and the cycles after it, in which the streamer must stay quiet. It also proves the RTL's own assertions in this environment, which ``once`` leaves out. Its deadlines are tied to the time since reset, so it says nothing about a longer run of pulses. A longer run of pulses, pulses of more than two bursts and a reset in mid-pulse are not part of either proof, and a drain or a dropped attempt lies outside the conditions of exactly-once service. A k-induction run of the exactly-once properties on the streamer harness, with its invariants, three-burst pulses every 200 cycles, no drain or reset, and the bounds of the small configuration, failed at induction length 24 after about 8 minutes. Its counterexample starts in the middle of a pulse with two complete bursts waiting in the write buffer and two writes waiting for their B, a backlog that the bounds never let build up, and the next attempt is dropped. For an endless run of pulses the deadlines of ``once_induct`` would have to follow the position in the pulse instead of the time since reset. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
 

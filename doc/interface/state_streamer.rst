@@ -31,6 +31,8 @@ Terms
 
 Burst k of a pulse holds the records of bins 32k to 32k + 31 at ``{STATE_BASE, 12'h000} + 512·k``. A pulse of WIN_LENGTH bins has WIN_LENGTH/32 bursts. A pulse is identified by its acquisition sequence number (``ring_entry_t.seq``), which you must increase by exactly one from each launch to the next. The previous pulse of pulse n is pulse n-1, and its expected tag is ``(seq - 1) mod 16``.
 
+The state area must lie below 2^40, that is STATE_BASE + 16·WIN_LENGTH must not exceed 2^40. The block does not check this. It forms every burst address modulo 2^40, so the bursts of a state area that passes the top are read and written at the bottom of the address space.
+
 A write attempt is made for every burst of every pulse at its first record (the record of bin 32k on ``rec_wr_i``). The attempt is either accepted into the write buffer or dropped. An accepted attempt is later issued on AW, or discarded by a drain. An attempt is resolved when its B response has been accepted, or when it was dropped or discarded.
 
 Record requests
@@ -43,7 +45,7 @@ The status of a request for bin b of pulse n, in cycle t, is the first of these 
 ==========  =====================================================================================
 Status      Condition
 ==========  =====================================================================================
-REINIT      The ring entry of pulse n has ``reinit`` set. No read is ever issued for such a pulse.
+REINIT      The ring entry of pulse n has ``reinit`` set at its bin 0 request.
 SKIPPED     ARVALID for burst b/32 of pulse n had not been raised by cycle t + 1, and ``enable_i``
             was high in cycle t.
 LATE        ARVALID for the burst had not been raised by cycle t + 1 and ``enable_i`` was low in
@@ -71,24 +73,26 @@ Every read is one burst of one pulse. Reads are issued in ascending burst order 
 - Every write attempt up to and including the previous pulse's attempt for the same burst is resolved (read-after-write interlock).
 - The demodulator has not yet asked for any bin of the burst.
 
-Read-ahead crosses pulse boundaries. The reads for pulse n+1 use the window length and state base of ring entry n+1. They can be issued once the demodulator has asked for bin 0 of pulse n and the ring entry after pulse n's entry is valid and holds seq(n) + 1. An entry that still holds an older pulse is never used, so nothing is read for a pulse that is not launched. The reads for a pulse whose predecessor's bin 0 was never requested (for example the first pulse after a reset that is not a reinitialized pulse) start at its own bin 0, so its first burst is skipped.
+Read-ahead crosses pulse boundaries. The reads for pulse n+1 use the window length and state base of ring entry n+1. They can be issued once the demodulator has asked for bin 0 of pulse n and the ring entry after pulse n's entry is valid and holds seq(n) + 1. An entry that still holds an older pulse is never used, so nothing is read for a pulse whose entry has not been written yet. The reads for a pulse whose predecessor's bin 0 was never requested (for example the first pulse after a reset that is not a reinitialized pulse) start at its own bin 0, so its first burst is skipped.
 
 A reinitialized pulse flushes the read-ahead. At its bin 0 request, every read issued for earlier pulses that has not been consumed is abandoned and its data is discarded when it arrives. No read is issued for the reinitialized pulse, and the read-ahead moves on to the pulse after it.
 
+An entry can be rewritten as reinitialized with the same seq after the read-ahead has reached it (an ARM does this to the entry of the next pulse). No read for that pulse is issued from the cycle in which ``ring_i`` shows the rewritten entry, and the reads already issued for it are abandoned at its bin 0 request like those of earlier pulses.
+
 The capture can refuse a launch whose window would overlap the previous one (see the sample path section). The read-ahead has then already read for the refused pulse, whose bin 0 is never requested. At the bin 0 request of the next pulse these reads are found to belong to another pulse, so they are abandoned as for a reinitialized pulse, and every bin of that next pulse is SKIPPED. The reads for the pulse after it are issued as usual, so that pulse is served normally.
 
-``rready`` is high out of reset. It is dropped for one cycle at a time, only when the record read-out needs the prefetch RAM that the beat would be written to. It is never low in two consecutive cycles.
+``rready`` is high from cycle R + 1, the second cycle after reset. It is dropped for one cycle at a time, only when the record read-out needs the prefetch RAM that the beat would be written to. It is never low in two consecutive cycles.
 
 Writes
 ------
 
-The gauge filter sends one new record per bin on ``rec_wr_i``, at most 64 cycles after the request for the same bin. The streamer pairs records into beats and collects each burst whole in an 8 KB write buffer of 16 bursts. A burst's buffer space is held from its first record until its last W beat is accepted.
+The gauge filter sends one new record per bin on ``rec_wr_i``, at most 64 cycles after the request for the same bin. The streamer pairs records into beats and collects each burst whole in an 8 KB write buffer of 16 bursts. A burst's buffer space is held from its first record until its last W beat is accepted. A first record on ``rec_wr_i`` in the cycle in which another burst's last W beat is accepted finds that burst's space free.
 
-At the burst's first record the attempt is dropped when ``enable_i`` is low or when 16 bursts already hold buffer space. A dropped burst is never written, and none of its records is kept.
+The attempt is dropped when ``enable_i`` is low in the cycle after its first record is on ``rec_wr_i``, or when 16 bursts already hold buffer space. A dropped burst is never written, and none of its records is kept.
 
 A record of bin 32k starts an attempt only when at least 31 records have arrived on ``rec_wr_i`` since the record that started the previous attempt, or when it is the first record after reset. The bin stream conventions always meet this rule, because bursts arrive whole. A record that breaks it is taken as a record of the burst being collected, or discarded when no burst is being collected. As a result, drops reach the failed-write map at least 32 cycles apart whatever arrives on ``rec_wr_i``, and the map's update queue (four entries, which need drops at least 4 cycles apart) never overflows, also when every burst of a pulse is dropped.
 
-An accepted burst is issued on AW after its last record has been collected. AWs are issued in the order of the attempts. The W beats of each burst follow in the same order, 16 beats with WLAST on the sixteenth. WVALID for a burst can rise from the cycle after its AWVALID rises, and it never waits for AWREADY, so a subordinate that takes W data before the address cannot deadlock the port. At most 32 writes are outstanding, counted from the AW handshake to the B handshake. ``bready`` is high out of reset and is lowered while the failed-write map has more than two updates waiting, which happens only when B responses, discards and drops come within a few cycles of each other, and lasts a few cycles.
+An accepted burst is issued on AW after its last record has been collected. AWs are issued in the order of the attempts. The W beats of each burst follow in the same order, 16 beats with WLAST on the sixteenth. WVALID for a burst can rise from the cycle after its AWVALID rises, and it never waits for AWREADY, so a subordinate that takes W data before the address cannot deadlock the port. At most 32 writes are outstanding, counted from the AW handshake to the B handshake. ``bready`` is high from cycle R + 1 and is lowered while the failed-write map has more than two updates waiting, which happens only when B responses, discards and drops come within a few cycles of each other, and lasts a few cycles.
 
 Failed-write map
 ----------------
@@ -130,9 +134,13 @@ berr      Once per B response of SLVERR or DECERR, the cycle after its handshake
 Drain and idle
 --------------
 
-When ``enable_i`` goes low the streamer issues no new AR or AW from that cycle on: a new ARVALID or AWVALID rises only in the cycle after a cycle in which ``enable_i`` was high. An AR or AW whose VALID is already high stays valid until it is accepted. Every R and B is collected and the W data of every issued AW is sent. Requests of the pulse in progress keep their fixed latency, and records that have not arrived, including those of bursts that were never read, are LATE. Bursts that are in the write buffer and have not been issued are discarded, at most one per cycle, only while ``bready`` is high and only once every older write has its B response, and every burst whose first record arrives while ``enable_i`` is low is dropped.
+When ``enable_i`` goes low the streamer issues no new AR or AW from that cycle on: a new ARVALID or AWVALID rises only in the cycle after a cycle in which ``enable_i`` was high. An AR or AW whose VALID is already high stays valid until it is accepted. Every R and B is collected and the W data of every issued AW is sent. Requests of the pulse in progress keep their fixed latency, and records that have not arrived, including those of bursts that were never read, are LATE. Bursts that are in the write buffer and have not been issued are discarded, at most one per cycle, only while ``bready`` is high and only once every older write has its B response, and every burst whose attempt starts while ``enable_i`` is low is dropped (see Writes).
 
-``idle_o`` is high when ``enable_i`` is low, no AR or AW is valid or outstanding, no W beat is owed, the write buffer is empty, no failed-write map update is waiting and no response is in flight. When ``enable_i`` rises again the streamer waits for the next bin 0 request before it reads, and that pulse must be a reinitialized pulse.
+``idle_o`` is high when ``enable_i`` is low, no AR or AW is valid or outstanding, no W beat is owed, the write buffer is empty, no failed-write map update is waiting and no response is in flight.
+
+The read-ahead keeps its place through a drain. When ``enable_i`` rises again, reads go on from the first burst that was neither read nor asked for, under the rules of the Reads section, so no burst is read twice. A pulse that was launched before ``enable_i`` fell and whose window opens after it rises again is served like any other pulse. The bins of bursts read before the drain are answered from the prefetch buffer, the other bursts are read once after ``enable_i`` rises, and every bin gets its status from the table under Record requests, which is HIT when its record has arrived in time. Bins that are asked for while ``enable_i`` is still low are LATE if their burst has not been read.
+
+The read-ahead can also have reached the pulse after the last launched one. The ARM that has to follow the drain rewrites that pulse's entry as reinitialized, and until then its reads go on at the state base and window length of the old entry. Their R responses are collected as usual, so an error response fires ``rerr``. Keep the old state area readable until the ARM and until the reads issued before it have completed, or reset the block before you set ENABLE again.
 
 Reset
 -----

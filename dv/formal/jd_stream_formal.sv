@@ -4,7 +4,10 @@ module jd_stream_formal (
     input logic       clk_i,
     input logic       reset_i,
     input logic       drain_i,
+    input logic       resume_i,
     input logic       start_i,
+    input logic       rearm_i,
+    input logic       rearm_next_i,
     input logic       reinit_i,
     input logic [1:0] reinit_first_i,
     input logic       ar_ready_i,
@@ -31,17 +34,19 @@ module jd_stream_formal (
 
   logic rst_n;
 
-  // Stay enabled until a drain starts, and drain until the next reset
+  // Clear and set ENABLE in any cycle
   logic enable_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) enable_q <= 1'b1;
     else if (drain_i) enable_q <= 1'b0;
+    else if (resume_i) enable_q <= 1'b1;
   end
 
-  // Pulses of three bursts with free gaps, each launched only while enabled. The ring holds the
-  // two pulses before the one being asked for and the one after it, each reinitialized or not at
-  // will, fixed when its entry is first seen.
+  // Pulses of three bursts with free gaps, whose windows can also open during a drain. The ring
+  // holds the two pulses before the one being asked for and the one after it, each reinitialized
+  // or not at will when its entry is first seen. An ARM can later rewrite the entry of a pulse
+  // whose bin 0 has not been asked for as reinitialized, with the same seq.
   logic phase_q;
   logic active_q;
   logic [BinBits-1:0] bin_q;
@@ -62,7 +67,7 @@ module jd_stream_formal (
       reinit_q <= {2'b00, reinit_first_i};
     end else begin
       phase_q <= !phase_q;
-      if (!active_q && !phase_q && start_i && enable_q && seq_q < SeqWidth'(PulseLimit)) begin
+      if (!active_q && !phase_q && start_i && seq_q < SeqWidth'(PulseLimit)) begin
         active_q <= 1'b1;
       end
       if (req.valid) begin
@@ -73,6 +78,12 @@ module jd_stream_formal (
           seq_q <= seq_q + 1'b1;
           reinit_q[ahead_idx] <= reinit_i;
         end
+      end
+      if (rearm_i && (!active_q || bin_q == '0)) begin
+        reinit_q[ring_idx_t'(seq_q)] <= 1'b1;
+      end
+      if (rearm_next_i) begin
+        reinit_q[ring_idx_t'(seq_q + 1'b1)] <= 1'b1;
       end
     end
   end
@@ -342,13 +353,15 @@ module jd_stream_formal (
               u_bench.u_dut.u_read.cur_idx_q == ring_idx_t'(u_bench.u_dut.u_read.cur_seq_q));
       assert (!u_bench.u_dut.u_read.cur_valid_q ||
               u_bench.u_dut.u_read.cur_reinit_q == reinit_q[u_bench.u_dut.u_read.cur_idx_q]);
-      assert (!(enable_q && u_bench.u_dut.u_read.cur_valid_q) || u_bench.u_dut.u_read.rd_valid_q);
+      assert (!u_bench.u_dut.u_read.cur_valid_q || u_bench.u_dut.u_read.rd_valid_q);
       if (u_bench.u_dut.u_read.rd_valid_q) begin
         assert (u_bench.u_dut.u_read.cur_valid_q);
         assert (u_bench.u_dut.u_read.rd_seq_q == u_bench.u_dut.u_read.cur_seq_q ||
                 u_bench.u_dut.u_read.rd_seq_q == u_bench.u_dut.u_read.cur_seq_q + 1'b1);
         assert (u_bench.u_dut.u_read.rd_idx_q == ring_idx_t'(u_bench.u_dut.u_read.rd_seq_q));
-        assert (u_bench.u_dut.u_read.rd_reinit_q == reinit_q[u_bench.u_dut.u_read.rd_idx_q]);
+        assert (!u_bench.u_dut.u_read.rd_reinit_q || reinit_q[u_bench.u_dut.u_read.rd_idx_q]);
+        assert (u_bench.u_dut.u_read.rd_seq_q != u_bench.u_dut.u_read.cur_seq_q ||
+                u_bench.u_dut.u_read.rd_reinit_q == reinit_q[u_bench.u_dut.u_read.rd_idx_q]);
         assert (u_bench.u_dut.u_read.rd_burst_q <= u_bench.u_dut.u_read.rd_count_q);
         assert (u_bench.u_dut.u_read.rd_count_q <= 3'(Bins / RecordsPerBurst));
         assert (u_bench.u_dut.u_read.rd_reinit_q ||
@@ -360,13 +373,16 @@ module jd_stream_formal (
       assert (!u_bench.u_dut.u_read.aux_issued_q ||
               u_bench.u_dut.u_read.aux_issue_burst_q < 3'(Bins / RecordsPerBurst));
       assert (&slot_ok);
+      // Reads of a pulse that an ARM rewrote before its bin 0 are abandoned by its flush
       assert (!(u_bench.u_dut.u_read.rd_valid_q && u_bench.u_dut.u_read.rd_reinit_q &&
                 u_bench.u_dut.u_read.aux_issued_q &&
-                u_bench.u_dut.u_read.aux_issue_seq_q == u_bench.u_dut.u_read.rd_seq_q));
+                u_bench.u_dut.u_read.aux_issue_seq_q == u_bench.u_dut.u_read.rd_seq_q &&
+                u_bench.u_dut.u_read.rd_seq_q == u_bench.u_dut.u_read.cur_seq_q) ||
+              u_bench.u_dut.u_read.use_dist == '0);
       assert (!u_bench.u_dut.u_read.aux_issued_q ||
-              !(u_bench.u_dut.u_read.aux_issue_seq_q == u_bench.u_dut.u_read.cur_seq_q ||
-                u_bench.u_dut.u_read.aux_issue_seq_q == u_bench.u_dut.u_read.cur_seq_q + 1'b1) ||
-              !reinit_q[ring_idx_t'(u_bench.u_dut.u_read.aux_issue_seq_q)]);
+              u_bench.u_dut.u_read.aux_issue_seq_q != u_bench.u_dut.u_read.cur_seq_q ||
+              !reinit_q[ring_idx_t'(u_bench.u_dut.u_read.aux_issue_seq_q)] ||
+              u_bench.u_dut.u_read.use_dist == '0);
       assert (u_bench.u_dut.u_read.use_dist == '0 ||
               u_bench.u_dut.u_read.aux_issue_seq_q == u_bench.u_dut.u_read.cur_seq_q ||
               u_bench.u_dut.u_read.aux_issue_seq_q == u_bench.u_dut.u_read.cur_seq_q + 1'b1);

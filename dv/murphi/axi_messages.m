@@ -95,8 +95,8 @@ ruleset w_first: boolean do
   end;
 end;
 
--- Enable and drain
-rule "enable" manager_idle() ==> begin
+-- Enable and drain, each at any time
+rule "enable" !enable ==> begin
   enable := true;
 end;
 

@@ -70,7 +70,7 @@ check record_pipeline record_pipeline "" pass
 
 # Deliberate faults, each of which must be caught
 check axi_messages axi_reset_alone ResetAloneAnyTime "idle leaves nothing in flight"
-check axi_messages axi_w_waits_aw WWaitsForAwReady "deadlock"
+check axi_messages axi_w_waits_aw WWaitsForAwReady "drain can always reach idle"
 check record_pipeline pipe_no_map IgnoreFailedWriteMap "stale record accepted as hit"
 check record_pipeline pipe_okay_clears OkayAlwaysClears "clear map bit means memory is current"
 check record_pipeline pipe_okay_clears_e2e "OkayAlwaysClears SkipMapInvariant" "stale record accepted as hit"
