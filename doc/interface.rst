@@ -210,7 +210,7 @@ Reset and drain
 
 ``rst_ni`` resets the whole block, and the AXI partners must be reset with it. While the block is in reset every output holds its reset value (``launch_ser_o``, ``pps_out_ser_o`` and ``aom_dac_o`` are 0, every VALID and READY is low and ``pready_o`` is low). ``pready_o``, RREADY and BREADY rise in cycle R + 1, so an APB access whose access phase falls in cycle R waits one cycle and completes in R + 1. A reset in the middle of a trace ends the stream frame without TLAST, so the host must resynchronize on the header magic.
 
-To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE has been low and the capture, compressor, streamer and packer have been idle for 512 consecutive cycles, which is longer than the sample path (see the register map, reset and drain). A reset is safe from then on. The first pulse launched after ENABLE is set again and the scheduler armed is a reinitialized pulse. A pulse launched before ENABLE was cleared can still come before it, when its window opens after ENABLE is set again. Such a pulse is served as a normal pulse: its bursts read before the drain are taken from the prefetch buffer, the rest are read once after ENABLE rises, and every bin whose record arrives in time and passes the tag and failed-write checks is HIT.
+To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE has been low and the capture, compressor, streamer and packer have been idle for 512 consecutive cycles, which is longer than the sample path (see the register map, reset and drain). A reset is safe from then on. The first pulse launched after ENABLE is set again and the scheduler armed is a reinitialized pulse. A pulse launched before ENABLE was cleared can still come before it, when its bins reach the state streamer after ENABLE is set again (in chirp mode, 3,328 cycles after its window opens). Such a pulse is served as a normal pulse: its bursts read before the drain are taken from the prefetch buffer, the rest are read once after ENABLE rises, and every bin whose record arrives in time and passes the tag and failed-write checks is HIT.
 
 Where requests meet
 -------------------

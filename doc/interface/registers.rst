@@ -300,7 +300,7 @@ IRQ IDLE is set in the cycle in which STATUS.IDLE rises after ENABLE has been 1,
 
 STATUS.IDLE reads 1 from the first cycle after reset until ENABLE is set, whatever the units report, because reset empties the sample path and no pulse can be in flight before ENABLE. The units can report busy for a few cycles after reset, and this does not show in STATUS.IDLE. After a completed drain STATUS.IDLE stays 1 in the same way until ENABLE is set again. A CTRL write that sets ENABLE in access cycle A makes STATUS.IDLE read 0 for every read whose setup cycle is A + 2 or later.
 
-ENABLE can be set again before a drain is over. A pulse that was launched before ENABLE was cleared and whose window opens after ENABLE is set again is served as a normal pulse. The bursts that were read for it before the drain are served from the prefetch, the rest are read once after ENABLE rises, and every bin whose read arrives in time is HIT (see the state streamer section). The first pulse after the next ARM is still a reinitialized pulse.
+ENABLE can be set again before a drain is over. A pulse that was launched before ENABLE was cleared and whose first bin reaches the streamer after ENABLE is set again is served as a normal pulse. The bursts that were read for it before the drain are served from the prefetch, the rest are read once after ENABLE rises, and every bin whose read arrives in time is HIT (see the state streamer section). The first pulse after the next ARM is still a reinitialized pulse.
 
 Chirped launch and pulse compression
 ------------------------------------
