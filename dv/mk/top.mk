@@ -27,6 +27,11 @@ $(call test_run,top_random_cfg_b,top,+seed=18 +test=random_cfg +max_cycles=30000
 $(call test_run,top_hostbp_select,top,+seed=19 +test=hostbp_select +max_cycles=400000)
 $(call test_run,top_reset_early_access,top,+seed=20 +test=reset_early_access +max_cycles=100000)
 
+# ENABLE cleared and set again, with an ARM, while a launched pulse waits for its window
+$(call test_run,top_reenable,top,+seed=111 +test=reenable +win_length=256 +max_cycles=200000)
+$(call test_run,top_reenable_long,top,+seed=112 +test=reenable +win_length=2048 +max_cycles=200000)
+$(call test_run,top_reenable_chirp,top,+seed=113 +test=reenable_chirp +win_length=2048 +max_cycles=250000)
+
 # Servo lock through the closed-loop plant at 1 ms with traces flowing, from both ends of the offset range,
 # and the time error over the 20 intervals after lock (about 1.7e7 cycles each, the longest runs of make test)
 $(call test_run,top_servo_lock_max,top,+seed=61 +test=servo_lock +offset=max +window=20 +ref_interval=1000000 \

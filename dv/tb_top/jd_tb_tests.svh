@@ -1610,6 +1610,7 @@
         "win_overlap", "nco_retune", "carrier_shift", "full_scale", "win_pending_nco": run_sample_test(name);
         "cov_modes", "cov_nco", "cov_arm_selection": run_cov_test(name);
         "step_after_reset", "step_rollover", "step_open_window": run_step_test(name);
+        "reenable", "reenable_chirp": run_reenable_test(name);
         default: begin
           bit found;
           run_chirp_test(name, found);
@@ -1627,3 +1628,4 @@
 `include "jd_tb_chirp_tests.svh"
 `include "jd_tb_chirp_ctrl_tests.svh"
 `include "jd_tb_chirp_mode_tests.svh"
+`include "jd_tb_reenable_tests.svh"
