@@ -40,11 +40,19 @@ module tb_regs;
   // Run the test
   initial begin
     int unsigned seed;
+    string test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "top";
     void'($urandom(seed));
-    $display("tb_regs: seed %0d, %0d registers in the header", seed, jd_reg_count());
-    run_top();
-    check_doc();
+    $display("tb_regs: test %s, seed %0d, %0d registers in the header", test, seed, jd_reg_count());
+    if (test == "top") begin
+      run_top();
+      check_doc();
+    end else if (test == "apply_lock") begin
+      run_apply_lock();
+    end else begin
+      fail($sformatf("no test named %s", test));
+    end
     if (jd_lookup_errors() != 0) fail("header lookups failed");
     $display("tb_regs: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");

@@ -375,3 +375,233 @@ task automatic run_top();
   wr("COEF_ADDR", 0);
   top_rw_unchanged();
 endtask
+
+// Pending APPLY settled by a refused ARM, through the ports
+
+// Count launch gates on the serializer port by their first nonzero word
+int unsigned gate_starts = 0;
+logic gate_high = 1'b0;
+always @(posedge clk) begin
+  if (!rst_n) begin
+    gate_high <= 1'b0;
+  end else begin
+    if (launch_word != '0 && !gate_high) gate_starts <= gate_starts + 1;
+    gate_high <= launch_word != '0;
+  end
+end
+
+function automatic logic [31:0] lock_irqs();
+  return jd_const("JD_IRQ_APPLIED") | jd_const("JD_IRQ_REJECTED") | jd_const("JD_IRQ_ARM_REFUSED");
+endfunction
+
+function automatic logic [31:0] lock_status_bits();
+  return jd_const("JD_STATUS_IDLE") | jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_ARMED")
+      | jd_const("JD_STATUS_APPLY_PENDING");
+endfunction
+
+function automatic logic [31:0] apply_rejected(logic [3:0] reasons);
+  return jd_const("JD_APPLY_STATUS_APPLY_REJECTED")
+      | (32'(reasons) << jd_const("JD_APPLY_STATUS_APPLY_REASON_SHIFT"));
+endfunction
+
+function automatic logic [31:0] arm_refused(logic [3:0] reasons);
+  return jd_const("JD_APPLY_STATUS_ARM_REFUSED")
+      | (32'(reasons) << jd_const("JD_APPLY_STATUS_ARM_REASON_SHIFT"));
+endfunction
+
+// Check the control bits of STATUS, APPLY_STATUS and the APPLY and ARM interrupts
+task automatic expect_lock(string what, logic [31:0] status, logic [31:0] apply_status,
+                           logic [31:0] irqs);
+  logic [31:0] data;
+  rd("STATUS", data);
+  check_eq($sformatf("%s: STATUS control bits", what), data & lock_status_bits(), status);
+  rd("APPLY_STATUS", data);
+  check_eq($sformatf("%s: APPLY_STATUS", what), data, apply_status);
+  rd("IRQ_STATUS", data);
+  check_eq($sformatf("%s: APPLIED, REJECTED and ARM_REFUSED", what), data & lock_irqs(), irqs);
+endtask
+
+// Poll STATUS.IDLE, failing after a bound well past the hold
+task automatic wait_idle(string what);
+  logic [31:0] data;
+  for (int n = 0; n < 1000; n++) begin
+    rd("STATUS", data);
+    if ((data & jd_const("JD_STATUS_IDLE")) != 0) return;
+  end
+  fail($sformatf("STATUS.IDLE never set %s", what));
+endtask
+
+// Place T0 ahead of the time base by the given number of nanoseconds
+task automatic place_t0(int unsigned ahead);
+  logic [31:0] sec_lo, sec_hi, ns;
+  rd("TIME_SEC_LO", sec_lo);
+  rd("TIME_SEC_HI", sec_hi);
+  rd("TIME_NS", ns);
+  ns += ahead;
+  if (ns >= 1_000_000_000) begin
+    ns -= 1_000_000_000;
+    {sec_hi, sec_lo} = {sec_hi, sec_lo} + 1;
+  end
+  wr("T0_SEC_LO", sec_lo);
+  wr("T0_SEC_HI", sec_hi);
+  wr("T0_NS", ns);
+endtask
+
+// Reset, then enable with a short window that passes every check and the scheduler disarmed
+task automatic lock_setup(string what);
+  $display("tb_regs: %s", what);
+  apply_reset(4);
+  wait_cycles(100);
+  wr("PERIOD_NS", 10_000);
+  wr("WIN_LENGTH", 256);
+  wr("TRACE_COUNT", 256);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+endtask
+
+// Write a failing value and APPLY it, after which the corrected value is refused
+task automatic lock_apply(string what, string field, logic [31:0] bad, logic [31:0] good,
+                          logic [31:0] status, logic [31:0] apply_status);
+  wr(field, bad);
+  wr("CMD", jd_const("JD_CMD_APPLY"));
+  expect_lock($sformatf("%s, APPLY", what), status | jd_const("JD_STATUS_APPLY_PENDING"),
+              apply_status, 0);
+  wr_refused(field, good);
+  expect_reg(field, bad);
+endtask
+
+// ARM on the failing set: refused, with the pending APPLY rejected for the same checks
+task automatic lock_arm(string what, logic [3:0] reasons);
+  bit err;
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), err);
+  check_true($sformatf("%s: ARM with ENABLE set while disarmed answered with PSLVERR", what), !err);
+  wait_cycles(14);
+  expect_lock($sformatf("%s, ARM on the failing set", what), jd_const("JD_STATUS_ENABLE"),
+              apply_rejected(reasons) | arm_refused(reasons),
+              jd_const("JD_IRQ_REJECTED") | jd_const("JD_IRQ_ARM_REFUSED"));
+endtask
+
+// Take the corrected write, ARM and wait for the first launch
+task automatic lock_recover(string what, string field, logic [31:0] good, logic [3:0] reasons);
+  logic [31:0] data, launched;
+  bit err;
+  int unsigned gates = gate_starts;
+  apb_write(12'(jd_reg(field)), good, err);
+  check_true($sformatf("%s: corrected %s write answered with PSLVERR", what, field), !err);
+  expect_reg(field, good);
+  place_t0(20_000);
+  rd("CNT_LAUNCHED", launched);
+  check_eq($sformatf("%s: launches before the ARM", what), launched, 0);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wait_cycles(14);
+  expect_lock($sformatf("%s, ARM on the corrected set", what),
+              jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_ARMED"),
+              apply_rejected(reasons) | jd_const("JD_APPLY_STATUS_ARM_OK"), 0);
+
+  // Poll for the launch at T0, about 10,700 cycles ahead
+  for (int n = 0; n < 8000 && launched == 0; n++) apb_read(12'(jd_reg("CNT_LAUNCHED")), launched, err);
+  check_true($sformatf("%s: no launch within 24,000 cycles of the ARM", what), launched != 0);
+  check_true($sformatf("%s: no launch gate on launch_ser_o", what), gate_starts > gates);
+  rd("PULSE_INDEX_LO", data);
+  check_eq($sformatf("%s: grid index of the first launch", what), data, 0);
+  $display("tb_regs: %s: CNT_LAUNCHED %0d and %0d gate on launch_ser_o after the ARM", what,
+           launched, gate_starts - gates);
+endtask
+
+// The fault's input: failing PERIOD_NS applied while disarmed
+task automatic lock_disarmed_period();
+  logic [3:0] period = 4'(jd_const("JD_REASON_PERIOD"));
+  lock_setup("pending APPLY of PERIOD_NS 5,000 with the scheduler disarmed");
+  lock_apply("period", "PERIOD_NS", 5_000, 10_000, jd_const("JD_STATUS_ENABLE"), 0);
+  lock_arm("period", period);
+
+  // DISARM and a drain leave the rejection as it was
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  wr("CMD", jd_const("JD_CMD_DISARM"));
+  wr("CTRL", 0);
+  wait_idle("after the ARM on the failing period");
+  expect_lock("period, drained", jd_const("JD_STATUS_IDLE"), apply_rejected(period) | arm_refused(period), 0);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  lock_recover("period", "PERIOD_NS", 10_000, period);
+endtask
+
+// Failing PERIOD_NS applied while armed, with DISARM before the first launch
+task automatic lock_armed_period();
+  logic [3:0] period = 4'(jd_const("JD_REASON_PERIOD"));
+  logic [31:0] data;
+  bit err;
+  lock_setup("pending APPLY of PERIOD_NS 5,000 while armed, then DISARM");
+  place_t0(100_000);
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wait_cycles(14);
+  expect_lock("armed period, first ARM", jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_ARMED"),
+              jd_const("JD_APPLY_STATUS_ARM_OK"), 0);
+  lock_apply("armed period", "PERIOD_NS", 5_000, 10_000,
+             jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_ARMED"), jd_const("JD_APPLY_STATUS_ARM_OK"));
+
+  // An ARM refused for the armed scheduler leaves the APPLY pending
+  apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), err);
+  check_true("armed period: ARM while armed gave no PSLVERR", err);
+  wait_cycles(14);
+  expect_lock("armed period, ARM while armed",
+              jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_ARMED")
+              | jd_const("JD_STATUS_APPLY_PENDING"),
+              arm_refused(0), jd_const("JD_IRQ_ARM_REFUSED"));
+
+  // DISARM ahead of the first launch leaves it pending too
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  wr("CMD", jd_const("JD_CMD_DISARM"));
+  expect_lock("armed period, DISARM",
+              jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_APPLY_PENDING"), arm_refused(0), 0);
+  rd("CNT_LAUNCHED", data);
+  check_eq("armed period: launches before the DISARM", data, 0);
+  lock_arm("armed period", period);
+  lock_recover("armed period", "PERIOD_NS", 10_000, period);
+endtask
+
+// Window and trace selection failures, each through its own field
+task automatic lock_disarmed_field(string what, string field, logic [31:0] bad, logic [3:0] reasons);
+  lock_setup($sformatf("pending APPLY of %s with the scheduler disarmed", what));
+  lock_apply(what, field, bad, 0, jd_const("JD_STATUS_ENABLE"), 0);
+  lock_arm(what, reasons);
+  lock_recover(what, field, 0, reasons);
+endtask
+
+// Failing GAUGE applied, then an ARM refused with ENABLE clear
+task automatic lock_enable_clear_gauge();
+  logic [3:0] range = 4'(jd_const("JD_REASON_RANGE"));
+  bit err;
+  lock_setup("pending APPLY of GAUGE 0, ENABLE cleared and ARM refused");
+  lock_apply("gauge", "GAUGE", 0, 1, jd_const("JD_STATUS_ENABLE"), 0);
+
+  // Clearing ENABLE and an ARM refused for it leave the APPLY pending
+  wr("CTRL", 0);
+  apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), err);
+  check_true("gauge: ARM with ENABLE clear gave no PSLVERR", err);
+  wait_cycles(14);
+  expect_lock("gauge, ARM with ENABLE clear", jd_const("JD_STATUS_APPLY_PENDING"), arm_refused(0),
+              jd_const("JD_IRQ_ARM_REFUSED"));
+  wait_idle("with the GAUGE APPLY pending");
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  expect_lock("gauge, drained", jd_const("JD_STATUS_IDLE") | jd_const("JD_STATUS_APPLY_PENDING"),
+              arm_refused(0), 0);
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  expect_lock("gauge, enabled again",
+              jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_APPLY_PENDING"), arm_refused(0), 0);
+  wr_refused("GAUGE", 1);
+  lock_arm("gauge", range);
+  lock_recover("gauge", "GAUGE", 1, range);
+endtask
+
+task automatic run_apply_lock();
+  lock_disarmed_period();
+  lock_armed_period();
+  lock_disarmed_field("WIN_OFFSET past the period", "WIN_OFFSET", 10_700,
+                      4'(jd_const("JD_REASON_WINDOW")));
+  lock_disarmed_field("TRACE_START at WIN_LENGTH", "TRACE_START", 256,
+                      4'(jd_const("JD_REASON_TRACE")));
+  lock_enable_clear_gauge();
+  apply_reset(4);
+endtask

@@ -109,6 +109,7 @@ module tb_regs_unit;
     $display("tb_regs_unit: test %s, seed %0d, %0d registers in the header", test, seed,
              jd_reg_count());
     if (test == "unit") run_unit();
+    else if (test == "apply_arm") run_apply_arm();
     else run_chirp(test);
     if (jd_lookup_errors() != 0) fail("header lookups failed");
     $display("tb_regs_unit: %0d checks, %0d errors", checks, errors);

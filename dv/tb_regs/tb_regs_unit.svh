@@ -1586,3 +1586,513 @@ task automatic run_unit();
   unit_check_limits();
   unit_arm_seq();
 endtask
+
+// ARM decisions that settle a pending APPLY
+
+// Decision cycle D of a taken ARM, counted from its access cycle A. D is A + 1 with nothing close
+// ahead. A shadow write taken in A - 2 moves it to A + 2 (four cycles after that write), and so
+// does a launch in A - 3 (five cycles after the launch).
+localparam int DecisionSettled = 1;
+localparam int DecisionBehind = 2;
+
+// Transfers placed behind an ARM, from A + 2 to A + 13
+localparam int DecisionSweep = 12;
+
+function automatic logic [31:0] arm_refused_status(logic [3:0] reasons);
+  return jd_const("JD_APPLY_STATUS_ARM_REFUSED")
+      | (32'(reasons) << jd_const("JD_APPLY_STATUS_ARM_REASON_SHIFT"));
+endfunction
+
+function automatic logic [31:0] apply_rejected_status(logic [3:0] reasons);
+  return jd_const("JD_APPLY_STATUS_APPLY_REJECTED")
+      | (32'(reasons) << jd_const("JD_APPLY_STATUS_APPLY_REASON_SHIFT"));
+endfunction
+
+// Arm, then run one more transfer with its setup cycle in A + 1 + delay and its access cycle
+// in A + 2 + delay
+task automatic arm_then(input int delay, input bit write, input string name, input logic [31:0] data,
+                        output logic [31:0] rdata, output bit err);
+  logic [31:0] unused;
+  bit arm_err;
+  apb_xfer(1'b1, 12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), 4'hF, unused, arm_err, delay == 0);
+  checks++;
+  if (arm_err) fail("ARM with ENABLE set and the scheduler disarmed answered with PSLVERR");
+  if (delay > 1) wait_cycles(delay - 1);
+  apb_xfer(write, 12'(jd_reg(name)), data, 4'hF, rdata, err);
+endtask
+
+// The same with a GAUGE write taken in A - 2
+task automatic gauge_arm_then(input logic [31:0] gauge, input int delay, input bit write,
+                              input string name, input logic [31:0] data,
+                              output logic [31:0] rdata, output bit err);
+  logic [31:0] unused;
+  bit gauge_err;
+  apb_xfer(1'b1, 12'(jd_reg("GAUGE")), gauge, 4'hF, unused, gauge_err, 1'b1);
+  checks++;
+  if (gauge_err) fail("GAUGE write right ahead of the ARM answered with PSLVERR");
+  arm_then(delay, write, name, data, rdata, err);
+endtask
+
+// The same after re-arming on the passing set: the test set is written, then DISARM, APPLY and ARM
+// follow back to back with a launch in the cycle after the DISARM's access cycle, that is in A - 3
+task automatic launch_arm_then(input tb_cfg_t good, input tb_cfg_t test_set, input int delay,
+                               input bit write, input string name, input logic [31:0] data,
+                               output logic [31:0] rdata, output bit err);
+  logic [31:0] unused, status;
+  bit disarm_err, apply_err;
+  write_cfg(good);
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wait_cycles(16);
+  rd("STATUS", status);
+  check_eq("re-armed ahead of the launch", status & jd_const("JD_STATUS_ARMED"),
+           jd_const("JD_STATUS_ARMED"));
+  current = good;
+  seq_current = ring[ring_cur_idx].seq;
+  write_cfg(test_set);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  fork
+    begin
+      apb_xfer(1'b1, 12'(jd_reg("CMD")), jd_const("JD_CMD_DISARM"), 4'hF, unused, disarm_err, 1'b1);
+      apb_xfer(1'b1, 12'(jd_reg("CMD")), jd_const("JD_CMD_APPLY"), 4'hF, unused, apply_err, 1'b1);
+      arm_then(delay, write, name, data, rdata, err);
+    end
+    begin
+      @access_ev;
+      @(negedge clk);
+      launch_now();
+    end
+  join
+  check_true("DISARM or APPLY ahead of the ARM answered with PSLVERR", !disarm_err && !apply_err);
+endtask
+
+// Leave a set behind a pending APPLY, with every interrupt bit cleared
+task automatic pend_apply(string what, tb_cfg_t c);
+  logic [31:0] data;
+  write_cfg(c);
+  wr("CMD", jd_const("JD_CMD_APPLY"));
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  rd("STATUS", data);
+  check_eq($sformatf("%s: APPLY pending", what), data & jd_const("JD_STATUS_APPLY_PENDING"),
+           jd_const("JD_STATUS_APPLY_PENDING"));
+endtask
+
+// Reset the block when an APPLY is still pending, so that the next trial starts unlocked
+task automatic unlock(string what);
+  logic [31:0] data;
+  rd("STATUS", data);
+  if ((data & jd_const("JD_STATUS_APPLY_PENDING")) == 0) return;
+  fail($sformatf("%s: APPLY still pending, block reset to go on", what));
+  apply_reset(5);
+  wait_cycles(4);
+  seq_current = 0;
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+endtask
+
+// Outcome of an ARM refused on the checks of a pending set
+task automatic expect_rejected_by_arm(string what, logic [3:0] reasons);
+  logic [31:0] data;
+  logic [31:0] both = jd_const("JD_IRQ_REJECTED") | jd_const("JD_IRQ_ARM_REFUSED");
+  rd("APPLY_STATUS", data);
+  check_eq($sformatf("%s: APPLY_STATUS", what), data,
+           apply_rejected_status(reasons) | arm_refused_status(reasons));
+  rd("IRQ_STATUS", data);
+  check_eq($sformatf("%s: APPLY and ARM interrupts", what),
+           data & (both | jd_const("JD_IRQ_APPLIED")), both);
+  rd("STATUS", data);
+  check_eq($sformatf("%s: APPLY_PENDING and ARMED", what),
+           data & (jd_const("JD_STATUS_APPLY_PENDING") | jd_const("JD_STATUS_ARMED")), 0);
+endtask
+
+// Count falling edges from the access cycle of an ARM until irq_o rises, with the ARM right
+// behind a GAUGE write when behind is set
+task automatic arm_to_irq(input bit behind, input logic [31:0] gauge, output int n);
+  logic [31:0] unused;
+  bit err;
+  n = -1;
+  fork
+    begin
+      if (behind) apb_xfer(1'b1, 12'(jd_reg("GAUGE")), gauge, 4'hF, unused, err, 1'b1);
+      apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), err);
+    end
+    begin
+      @access_ev;
+      if (behind) @access_ev;
+      n = 0;
+      while (irq !== 1'b1 && n < 20) begin
+        @(negedge clk);
+        n++;
+      end
+      if (irq !== 1'b1) n = -1;
+    end
+  join
+endtask
+
+// Refused ARM right behind a shadow write with no APPLY pending: D found with a W1C, and an APPLY in D
+task automatic apply_arm_behind_write();
+  tb_cfg_t bad;
+  logic [3:0] reasons;
+  logic [31:0] data, apply_fields;
+  logic [31:0] kept = '0;
+  bit err;
+  int found = -1;
+  int refused_irq;
+  $display("tb_regs: refused ARM right behind a shadow write, with no APPLY pending");
+  bad = base_cfg();
+  bad.gauge = 0;
+  write_cfg(bad);
+  reasons = expect_reasons(bad);
+  check_eq("failing set fails the range check only", 32'(reasons), jd_const("JD_REASON_RANGE"));
+  rd("APPLY_STATUS", data);
+  apply_fields = data & 32'hFF;
+
+  // A W1C in access cycle a keeps ARM_REFUSED when the event falls in a or later. Alternate two
+  // failing gauges so that every GAUGE write changes the shadow set.
+  for (int delay = 0; delay < DecisionSweep; delay++) begin
+    wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+    gauge_arm_then(delay % 2 == 0 ? 300 : 0, delay, 1'b1, "IRQ_STATUS",
+                   jd_const("JD_IRQ_ARM_REFUSED"), data, err);
+    wait_cycles(16);
+    rd("IRQ_STATUS", data);
+    kept[delay] = (data & jd_const("JD_IRQ_ARM_REFUSED")) != 0;
+    if (kept[delay]) found = delay + 2;
+    rd("APPLY_STATUS", data);
+    check_eq($sformatf("ARM %0d behind a GAUGE write: APPLY_STATUS", delay), data,
+             apply_fields | arm_refused_status(reasons));
+  end
+  $display("tb_regs: ARM_REFUSED kept by a W1C in access cycle A + 2 + d, d = %0d down to 0: %b",
+           DecisionSweep - 1, kept[DecisionSweep-1:0]);
+  if (found < 0) $display("tb_regs: ARM right behind a shadow write decided before A + 2");
+  else $display("tb_regs: ARM right behind a shadow write decided in A + %0d", found);
+  for (int delay = 0; delay < DecisionSweep; delay++) begin
+    check_eq($sformatf("ARM_REFUSED kept by a W1C in access cycle A + %0d", delay + 2),
+             32'(kept[delay]), 32'(delay + 2 <= DecisionBehind));
+  end
+
+  // The event shows on irq_o from D + 1
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  wr("IRQ_ENABLE", jd_const("JD_IRQ_ARM_REFUSED"));
+  arm_to_irq(1'b1, 300, refused_irq);
+  wr("IRQ_ENABLE", 0);
+  check_eq("irq_o on ARM_REFUSED behind a shadow write, cycles after A", refused_irq,
+           DecisionBehind + 1);
+
+  // An APPLY in D stays pending, and the next ARM rejects it
+  wr("GAUGE", 0);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  gauge_arm_then(300, DecisionBehind - 2, 1'b1, "CMD", jd_const("JD_CMD_APPLY"), data, err);
+  check_true("APPLY in D answered with PSLVERR", !err);
+  wait_cycles(16);
+  rd("IRQ_STATUS", data);
+  check_eq("APPLY in D with none pending: interrupts", data & 7, jd_const("JD_IRQ_ARM_REFUSED"));
+  rd("STATUS", data);
+  check_eq("APPLY in D with none pending: pending afterwards",
+           data & jd_const("JD_STATUS_APPLY_PENDING"), jd_const("JD_STATUS_APPLY_PENDING"));
+  rd("APPLY_STATUS", data);
+  check_eq("APPLY in D with none pending: APPLY_STATUS", data,
+           apply_fields | arm_refused_status(reasons));
+  wr_refused("GAUGE", 1);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wait_cycles(16);
+  expect_rejected_by_arm("ARM behind the APPLY written in D", reasons);
+  unlock("APPLY in D with none pending");
+  wr("GAUGE", 0);
+endtask
+
+// Refused ARM with a pending APPLY and nothing close ahead, so D = A + 1
+task automatic apply_arm_settled();
+  tb_cfg_t bad;
+  logic [3:0] reasons;
+  logic [31:0] data, both;
+  logic [31:0] taken = '0;
+  bit err;
+  int found = -1;
+  int refused_irq, rejected_irq;
+  $display("tb_regs: refused ARM that rejects the pending APPLY, nothing close ahead");
+  both = jd_const("JD_IRQ_REJECTED") | jd_const("JD_IRQ_ARM_REFUSED");
+  bad = base_cfg();
+  bad.gauge = 0;
+  reasons = expect_reasons(bad);
+
+  // A shadow write is refused up to a setup cycle of D and taken from D + 1
+  for (int delay = 0; delay < DecisionSweep; delay++) begin
+    pend_apply($sformatf("shadow write %0d behind", delay), bad);
+    arm_then(delay, 1'b1, "GAUGE", bad.gauge, data, err);
+    wait_cycles(16);
+    expect_rejected_by_arm($sformatf("shadow write %0d behind", delay), reasons);
+    taken[delay] = !err;
+    if (!err && found < 0) found = delay;
+    unlock($sformatf("shadow write %0d behind", delay));
+  end
+  $display("tb_regs: shadow write taken with setup cycle A + 1 + d, d = %0d down to 0: %b",
+           DecisionSweep - 1, taken[DecisionSweep-1:0]);
+  if (found < 0) $display("tb_regs: pending APPLY not settled by A + %0d", DecisionSweep);
+  else $display("tb_regs: pending APPLY settled in A + %0d", found);
+  for (int delay = 0; delay < DecisionSweep; delay++) begin
+    check_eq($sformatf("shadow write with setup cycle A + %0d taken", delay + 1),
+             32'(taken[delay]), 32'(delay + 1 > DecisionSettled));
+  end
+
+  // APPLY_PENDING reads 1 up to D and 0 from D + 1
+  for (int delay = 0; delay < DecisionSweep; delay++) begin
+    pend_apply($sformatf("STATUS read %0d behind", delay), bad);
+    arm_then(delay, 1'b0, "STATUS", 0, data, err);
+    check_eq($sformatf("APPLY_PENDING read with setup cycle A + %0d", delay + 1),
+             data & jd_const("JD_STATUS_APPLY_PENDING"),
+             delay + 1 <= DecisionSettled ? jd_const("JD_STATUS_APPLY_PENDING") : 0);
+    wait_cycles(16);
+    unlock($sformatf("STATUS read %0d behind", delay));
+  end
+
+  // A W1C in A + 2 or later follows both events and clears them
+  for (int delay = 0; delay < DecisionSweep; delay++) begin
+    pend_apply($sformatf("W1C %0d behind", delay), bad);
+    arm_then(delay, 1'b1, "IRQ_STATUS", both, data, err);
+    wait_cycles(16);
+    rd("IRQ_STATUS", data);
+    check_eq($sformatf("REJECTED and ARM_REFUSED after a W1C in access cycle A + %0d", delay + 2),
+             data & both, delay + 2 <= DecisionSettled ? both : 0);
+    unlock($sformatf("W1C %0d behind", delay));
+  end
+
+  // Both events show on irq_o from D + 1
+  pend_apply("irq_o on REJECTED", bad);
+  wr("IRQ_ENABLE", jd_const("JD_IRQ_REJECTED"));
+  arm_to_irq(1'b0, 0, rejected_irq);
+  unlock("irq_o on REJECTED");
+  pend_apply("irq_o on ARM_REFUSED", bad);
+  wr("IRQ_ENABLE", jd_const("JD_IRQ_ARM_REFUSED"));
+  arm_to_irq(1'b0, 0, refused_irq);
+  wr("IRQ_ENABLE", 0);
+  unlock("irq_o on ARM_REFUSED");
+  $display("tb_regs: irq_o rises in A + %0d on REJECTED and in A + %0d on ARM_REFUSED, -1 for none",
+           rejected_irq, refused_irq);
+  check_eq("irq_o on REJECTED, cycles after A", rejected_irq, DecisionSettled + 1);
+  check_eq("irq_o on ARM_REFUSED, cycles after A", refused_irq, DecisionSettled + 1);
+
+  // An APPLY after D stays pending, and the next ARM rejects it
+  for (int delay = 0; delay < DecisionSweep; delay++) begin
+    pend_apply($sformatf("APPLY %0d behind", delay), bad);
+    arm_then(delay, 1'b1, "CMD", jd_const("JD_CMD_APPLY"), data, err);
+    check_true($sformatf("APPLY in access cycle A + %0d answered with PSLVERR", delay + 2), !err);
+    wait_cycles(16);
+    rd("IRQ_STATUS", data);
+    check_eq($sformatf("APPLY in access cycle A + %0d: interrupts", delay + 2),
+             data & (both | jd_const("JD_IRQ_APPLIED")), both);
+    rd("STATUS", data);
+    check_eq($sformatf("APPLY in access cycle A + %0d: pending afterwards", delay + 2),
+             data & jd_const("JD_STATUS_APPLY_PENDING"), jd_const("JD_STATUS_APPLY_PENDING"));
+    if ((data & jd_const("JD_STATUS_APPLY_PENDING")) != 0) begin
+      wr_refused("GAUGE", 7);
+      wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+      wr("CMD", jd_const("JD_CMD_ARM"));
+      wait_cycles(16);
+      expect_rejected_by_arm($sformatf("ARM behind the APPLY in A + %0d", delay + 2), reasons);
+    end
+    unlock($sformatf("APPLY %0d behind", delay));
+  end
+
+  // APPLY and ARM in one write: the APPLY is pending at D and rejected there
+  pend_apply("APPLY and ARM in one write", bad);
+  wr("CMD", jd_const("JD_CMD_APPLY") | jd_const("JD_CMD_ARM"));
+  wait_cycles(16);
+  expect_rejected_by_arm("APPLY and ARM in one write", reasons);
+  unlock("APPLY and ARM in one write");
+endtask
+
+// Pending APPLY at an ARM three cycles behind a launch, so D = A + 2, with transfers placed around D
+task automatic apply_arm_after_launch();
+  tb_cfg_t good, bad, next;
+  logic [3:0] reasons;
+  logic [31:0] data, both;
+  logic [31:0] kept = '0, taken = '0;
+  bit err;
+  $display("tb_regs: refused ARM three cycles behind a launch, with an APPLY pending");
+  both = jd_const("JD_IRQ_REJECTED") | jd_const("JD_IRQ_ARM_REFUSED");
+  good = base_cfg();
+  bad = good;
+  bad.gauge = 0;
+  reasons = expect_reasons(bad);
+
+  // Both events fall in D: a W1C in D keeps them and one in D + 1 clears them
+  for (int delay = 0; delay < 4; delay++) begin
+    launch_arm_then(good, bad, delay, 1'b1, "IRQ_STATUS", both, data, err);
+    wait_cycles(16);
+    rd("IRQ_STATUS", data);
+    kept[delay] = (data & both) == both;
+    check_eq($sformatf("behind a launch: REJECTED and ARM_REFUSED after a W1C in A + %0d",
+                       delay + 2), data & both, delay + 2 <= DecisionBehind ? both : 0);
+    expect_apply_status($sformatf("behind a launch, W1C in A + %0d: APPLY_STATUS[7:0]", delay + 2),
+                        apply_rejected_status(reasons));
+    unlock($sformatf("behind a launch, W1C %0d behind", delay));
+  end
+  $display("tb_regs: behind a launch, both events kept by a W1C in A + 2 + d, d = 3 down to 0: %b",
+           kept[3:0]);
+
+  // A shadow write is refused up to a setup cycle of D and taken from D + 1
+  for (int delay = 0; delay < 4; delay++) begin
+    launch_arm_then(good, bad, delay, 1'b1, "GAUGE", bad.gauge, data, err);
+    taken[delay] = !err;
+    check_eq($sformatf("behind a launch: shadow write with setup cycle A + %0d taken", delay + 1),
+             32'(!err), 32'(delay + 1 > DecisionBehind));
+    wait_cycles(16);
+    expect_rejected_by_arm($sformatf("behind a launch, shadow write %0d behind", delay), reasons);
+    unlock($sformatf("behind a launch, shadow write %0d behind", delay));
+  end
+  $display("tb_regs: behind a launch, shadow write taken with setup cycle A + 1 + d, d = 3 down to 0: %b",
+           taken[3:0]);
+
+  // APPLY_PENDING reads 1 up to D and 0 from D + 1
+  for (int delay = 0; delay < 4; delay++) begin
+    launch_arm_then(good, bad, delay, 1'b0, "STATUS", 0, data, err);
+    check_eq($sformatf("behind a launch: APPLY_PENDING read with setup cycle A + %0d", delay + 1),
+             data & jd_const("JD_STATUS_APPLY_PENDING"),
+             delay + 1 <= DecisionBehind ? jd_const("JD_STATUS_APPLY_PENDING") : 0);
+    wait_cycles(16);
+    unlock($sformatf("behind a launch, STATUS read %0d behind", delay));
+  end
+
+  // An APPLY in D stays pending while the earlier one is rejected, and the next ARM rejects it
+  launch_arm_then(good, bad, DecisionBehind - 2, 1'b1, "CMD", jd_const("JD_CMD_APPLY"), data, err);
+  check_true("behind a launch: APPLY in D answered with PSLVERR", !err);
+  wait_cycles(16);
+  rd("IRQ_STATUS", data);
+  check_eq("behind a launch, APPLY in D: interrupts", data & 7, both);
+  rd("APPLY_STATUS", data);
+  check_eq("behind a launch, APPLY in D: APPLY_STATUS", data,
+           apply_rejected_status(reasons) | arm_refused_status(reasons));
+  rd("STATUS", data);
+  check_eq("behind a launch, APPLY in D: pending afterwards",
+           data & (jd_const("JD_STATUS_APPLY_PENDING") | jd_const("JD_STATUS_ARMED")),
+           jd_const("JD_STATUS_APPLY_PENDING"));
+  wr_refused("GAUGE", 1);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wait_cycles(16);
+  expect_rejected_by_arm("behind a launch, ARM after the APPLY in D", reasons);
+  unlock("behind a launch, APPLY in D");
+
+  // An accepted ARM consumes the pending APPLY in D, and an APPLY in D waits for the next launch
+  good.gauge = 9;
+  next = good;
+  next.gauge = 10;
+  for (int delay = 0; delay < 2; delay++) begin
+    launch_arm_then(good, next, delay, 1'b1, "IRQ_STATUS", jd_const("JD_IRQ_APPLIED"), data, err);
+    wait_cycles(16);
+    rd("IRQ_STATUS", data);
+    check_eq($sformatf("behind a launch: APPLIED after a W1C in A + %0d", delay + 2),
+             data & 7, delay + 2 <= DecisionBehind ? jd_const("JD_IRQ_APPLIED") : 0);
+    wr("CMD", jd_const("JD_CMD_DISARM"));
+  end
+  launch_arm_then(good, next, DecisionBehind - 2, 1'b1, "CMD", jd_const("JD_CMD_APPLY"), data, err);
+  wait_cycles(16);
+  rd("APPLY_STATUS", data);
+  check_eq("behind a launch, accepted ARM with an APPLY in D: APPLY_STATUS", data,
+           jd_const("JD_APPLY_STATUS_APPLY_OK") | jd_const("JD_APPLY_STATUS_ARM_OK"));
+  rd("STATUS", data);
+  check_eq("behind a launch, accepted ARM with an APPLY in D: pending and armed",
+           data & (jd_const("JD_STATUS_APPLY_PENDING") | jd_const("JD_STATUS_ARMED")),
+           jd_const("JD_STATUS_APPLY_PENDING") | jd_const("JD_STATUS_ARMED"));
+  current = next;
+  seq_current = ring[ring_cur_idx].seq;
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  launch_and_check("launch after the APPLY in D", 1'b1, next);
+  rd("IRQ_STATUS", data);
+  check_eq("APPLY from D captured at the launch: interrupts", data & 7, jd_const("JD_IRQ_APPLIED"));
+  rd("STATUS", data);
+  check_eq("APPLY from D captured at the launch: pending", data & jd_const("JD_STATUS_APPLY_PENDING"), 0);
+  wr("CMD", jd_const("JD_CMD_DISARM"));
+  write_cfg(base_cfg());
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+endtask
+
+// An accepted ARM with nothing close ahead consumes the pending APPLY in A + 1
+task automatic apply_arm_accepted();
+  tb_cfg_t good;
+  logic [31:0] data;
+  logic [31:0] taken = '0;
+  bit err;
+  $display("tb_regs: accepted ARM that consumes the pending APPLY, nothing close ahead");
+  good = base_cfg();
+  good.gauge = 9;
+  for (int delay = 0; delay < DecisionSweep; delay++) begin
+    pend_apply($sformatf("accepted ARM, shadow write %0d behind", delay), good);
+    arm_then(delay, 1'b1, "GAUGE", good.gauge, data, err);
+    taken[delay] = !err;
+    check_eq($sformatf("accepted ARM: shadow write with setup cycle A + %0d taken", delay + 1),
+             32'(!err), 32'(delay + 1 > DecisionSettled));
+    wait_cycles(16);
+    rd("APPLY_STATUS", data);
+    check_eq($sformatf("accepted ARM, shadow write %0d behind: APPLY_STATUS", delay), data,
+             jd_const("JD_APPLY_STATUS_APPLY_OK") | jd_const("JD_APPLY_STATUS_ARM_OK"));
+    rd("IRQ_STATUS", data);
+    check_eq($sformatf("accepted ARM, shadow write %0d behind: interrupts", delay), data & 7,
+             jd_const("JD_IRQ_APPLIED"));
+    wr("CMD", jd_const("JD_CMD_DISARM"));
+    unlock($sformatf("accepted ARM, shadow write %0d behind", delay));
+  end
+  $display("tb_regs: accepted ARM, shadow write taken with setup cycle A + 1 + d, d = %0d down to 0: %b",
+           DecisionSweep - 1, taken[DecisionSweep-1:0]);
+endtask
+
+// An ARM refused while an earlier one is in progress leaves the APPLY pending
+task automatic apply_arm_in_progress();
+  tb_cfg_t good, bad;
+  logic [31:0] data;
+  bit err;
+  $display("tb_regs: ARM refused while another ARM is in progress");
+  good = base_cfg();
+  bad = good;
+  bad.gauge = 0;
+  write_cfg(good);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  seq_current = ring[ring_cur_idx].seq;
+
+  // Write the failing set, APPLY it and ARM again before the scheduler answers the first ARM
+  wr("CMD", jd_const("JD_CMD_ARM"));
+  wr("GAUGE", bad.gauge);
+  wr("CMD", jd_const("JD_CMD_APPLY"));
+  apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), err);
+  check_true("scheduler model still arming at the second ARM", sched_status.armed === 1'b0);
+  check_true("ARM while an ARM is in progress gave no PSLVERR", err);
+  rd("STATUS", data);
+  check_eq("APPLY pending behind the refused second ARM", data & jd_const("JD_STATUS_APPLY_PENDING"),
+           jd_const("JD_STATUS_APPLY_PENDING"));
+  rd("IRQ_STATUS", data);
+  check_eq("second ARM refused without a rejection", data & 7, jd_const("JD_IRQ_ARM_REFUSED"));
+  rd("APPLY_STATUS", data);
+  check_eq("APPLY_STATUS after the refused second ARM", data & 32'hFF00,
+           jd_const("JD_APPLY_STATUS_ARM_REFUSED"));
+
+  // The first ARM arms the scheduler, and the launch rejects the pending set
+  wait_cycles(16);
+  rd("STATUS", data);
+  check_eq("armed with the APPLY still pending",
+           data & (jd_const("JD_STATUS_APPLY_PENDING") | jd_const("JD_STATUS_ARMED")),
+           jd_const("JD_STATUS_APPLY_PENDING") | jd_const("JD_STATUS_ARMED"));
+  current = good;
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+  launch_and_check("launch with the failing set pending", 1'b0, good);
+  rd("IRQ_STATUS", data);
+  check_eq("failing set rejected at the launch", data & 7, jd_const("JD_IRQ_REJECTED"));
+  expect_apply_status("APPLY_STATUS after the launch",
+                      apply_rejected_status(4'(jd_const("JD_REASON_RANGE"))));
+  wr("CMD", jd_const("JD_CMD_DISARM"));
+  write_cfg(good);
+  wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
+endtask
+
+task automatic run_apply_arm();
+  apply_reset(5);
+  wait_cycles(4);
+  seq_current = 0;
+  current = base_cfg();
+  wr("CTRL", jd_const("JD_CTRL_ENABLE"));
+  apply_arm_behind_write();
+  apply_arm_settled();
+  apply_arm_after_launch();
+  apply_arm_accepted();
+  apply_arm_in_progress();
+  wr("CTRL", 0);
+  wait_idle("after the ARM decisions");
+endtask
