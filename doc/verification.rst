@@ -64,6 +64,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - The ``gauge_dr2`` bursts and fades with the high-pass on (k = 4, y output) over 26 pulses. A good bin with a late or faded partner gives the invalid code and writes y0 back. Every written y and sample matches the gauge model with y carried from pulse to pulse by the model instead of read from memory, through the 2^k pulses after the last burst. Where that model expects the same value in both runs, the output equals the run without the bursts.
    * - ``top_dr6``
      - Reset in mid-traffic with the partner models reset, drain then reset, an APB access in the first cycle after reset.
+   * - ``top_reenable``, ``top_reenable_long``, ``top_reenable_chirp``
+     - ENABLE cleared and set again, and ARM, while the last launched pulse waits for its window or, in chirp mode, for the compressor (gate mode at 256 and 2,048 bins with ENABLE cleared at launch + 22, set at + 124 and ARM at + 132, chirp mode at 2,048 bins with + 1,000, + 3,000 and + 3,008). The waiting pulse's trace and records against the model with every bin valid, every burst of every launched pulse read once and written once, no read of the waiting pulse while ENABLE is low, the first pulse of the new arming reinitialized, and every streamer counter at 0.
    * - ``top_gauge``, ``gauge``
      - Gauge lengths 1, 2, 255 and 256, every output mode and averaging length, shifts, high-pass settings, the DR-2 invalid rules.
    * - ``strain_saturation``
@@ -75,7 +77,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``top_corners``
      - A bin faded to zero in both polarizations and a latency burst longer than the prefetch.
    * - ``streamer_*``
-     - The streamer alone: order and exactly-once over random pulses, latency bursts, DR-3, DR-12, superseded writes, R errors, reinitialized pulses, drain, reset in mid-traffic, write data before the address, throughput over four full pulses, random stress, the cases found by the protocol models, and reads whose failed-write bit arrives in the cycle that their first record is classified (``streamer_map_deadline``).
+     - The streamer alone: order and exactly-once over random pulses, latency bursts, DR-3, DR-12, superseded writes, R errors, reinitialized pulses, drain, reset in mid-traffic, write data before the address, throughput over four full pulses, random stress, the cases found by the protocol models, reads whose failed-write bit arrives in the cycle that their first record is classified (``streamer_map_deadline``), and ENABLE set again while a launched pulse waits for its requests (``streamer_reenable_*``). In the last the waiting pulse's read-ahead is whole, stopped by the full prefetch or cut by a drain of 32 cycles, and ENABLE rises before its first request or 1,040 bins into it. Every burst must be read once, every bin must get the status that the table gives, and every record must be written once. Two of them rewrite the waiting pulse's entry as reinitialized, during the drain and 8 cycles after ENABLE rises, and no read of that pulse may follow the rewrite. Every AR of every streamer run is checked against a second read of one burst for one pulse, and against repeating an address that has had no write attempt since its last read.
    * - ``converter``
      - Ramp and PRBS checkers lock, count injected errors and raise IRQ TP_ERR; full-scale codes overrange every in-window bin in CNT_OVERRANGE and in the trailer.
    * - ``launch_subbin_step``
@@ -98,6 +100,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - Reference timestamps exactly at the deserializer pin with a latency of 7 bins, the glitch filter at widths 3, 7, 8 and 100 bins with GLITCH_MIN 8, and a 24-bit DAC frame with its clock divider.
    * - ``regs_top``, ``regs_unit``
      - Reset values, access types, write masks, PSTRB, PSLVERR on unmapped and misaligned addresses, W1C, counters, the APPLY and ARM pipeline, the ring, and an access in the first cycle after reset. The unit bench also checks the timing rules under a running loop, during a step and while armed, the whole-second step under a running loop, the reasons and address in WRITE_REFUSAL, and that other refusals and taken writes leave it unchanged.
+   * - ``regs_apply_lock``, ``regs_unit_apply_arm``
+     - A pending APPLY of a set that fails one check (period, window, trace selection, gauge), while disarmed, while armed with a DISARM before the first launch and with ENABLE cleared: ARMs refused in their setup cycle, DISARM and ENABLE clear leave APPLY_PENDING set, the first ARM decided on the checks refuses the ARM and rejects the APPLY with the same reason bits (APPLY_STATUS 0x1212, 0x2222, 0x4242 or 0x8282) and IRQ REJECTED and ARM_REFUSED, then the corrected shadow write is taken, the next ARM accepted and a launch follows at T0. The unit bench places the decision cycle against the ARM's access cycle and checks the events, ``irq_o``, APPLY_PENDING and shadow writes in every cycle around it.
    * - ``demod_random``, ``demod_random_seed2``, ``demod_corners``
      - Phase step and magnitude against real arithmetic, steps of exactly ±π, z = 0, magnitudes at the threshold, wrap of the unwrapped phase, every record status, a reset in mid-traffic.
    * - ``servo_lock_short_max``, ``servo_lock_short_min``, and by name ``servo_lock_max``, ``servo_lock_min``, ``servo_lock_s33``, ``servo_lock_s34``

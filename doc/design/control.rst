@@ -146,9 +146,11 @@ The unit carries concurrent assertions on the facts it relies on: every launch n
 Verification
 ------------
 
-Six runs cover the unit. ``regs_top`` drives only the ports of jd_top. It compares the C header with the register tables of the interface specification (offset, access type and reset value of every register, and the bit of every interrupt, in both directions) and its trace magic, version and invalid code with the RTL package, reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, a read in the first cycle after reset, and a STATUS read whose setup cycle is the first ready cycle after reset, which must return IDLE = 1. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM or a launch, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It checks the sequence number of the entry that every launch names, and it re-arms after launches, once after a drain and once after an ARM that the scheduler refuses. Every ARM must leave the number of the current entry unchanged, and the first launch after it must be one above the last launch before it. It also checks that every counter and every interrupt bit has an event source in the bench, every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a counter read right behind its clear with events in the clear's access cycle and in both cycles of the read, reads of other registers right behind a counter read, a train of 100,000 events, saturation with an event in the setup cycle of the read, the command pulses, the coefficient port and the time latch. Its scheduler model answers an arm ten cycles after the command and ignores an arm in that time, and its time base model stays busy for 63 cycles after a step, as the timing section of the interface specification gives for the real units. With these it checks a second ARM while the scheduler arms, writes to each of ADDEND_NS, ADDEND_FRAC, SER_LATENCY and DES_LATENCY right behind an ARM, while armed, right behind a DISARM (judged by STATUS.ARMED in the write's setup cycle), after the disarm and during an ARM that the scheduler refuses, two CMD.STEP writes back to back, STEP_BUSY present only in the setup cycle, and busy rising in the access cycle, where the request must be held until the time base is free and then taken once. It measures the cycles from the last busy cycle of each unit, and from an ENABLE clear, to the rise of ``irq_o`` for IRQ IDLE, including a restart by the packer within the hold and one by the capture in the last cycle of the hold. It checks coefficient writes into the sets of the launched and the next pulse across an MF_SET change, with the write's setup cycle in the launch cycle and in the cycle after it, after an ARM, and with ENABLE clear. During a drain that starts right after a launch it checks that both sets are refused, including a write whose setup cycle is the last cycle before STATUS.IDLE rises, and that a write whose setup cycle is the cycle in which IDLE rises is taken. It reads STATUS in each of the first four ready cycles after a reset with all three units reporting busy. It applies the reset set, the same set with one nanosecond less, windows at and around the one-bin margin, and twelve trace selections with large counts and strides around the bound, each with the expected reason bits written into the test. ``regs_top`` checks through the top level that STATUS.IDLE is still 0 twenty cycles before the end of the hold and 1 after it.
+Six runs cover the unit in general. ``regs_top`` drives only the ports of jd_top. It compares the C header with the register tables of the interface specification (offset, access type and reset value of every register, and the bit of every interrupt, in both directions) and its trace magic, version and invalid code with the RTL package, reads every register of the C header (through DPI-C) after reset, checks the writable mask and random byte strobes of every read-write register, the refusal of writes to read-only registers, the clearing of counters, the W1C bits and ``irq_o``, APPLY_PENDING with refused shadow and coefficient writes, an ARM that consumes a pending APPLY, an ARM refused by the period check, the coefficient address stepping, PSLVERR on every unmapped word and every misaligned address of the 4 KB space, a read in the first cycle after reset, and a STATUS read whose setup cycle is the first ready cycle after reset, which must return IDLE = 1. ``regs_unit`` runs jd_control alone with the scheduler and the event sources modelled in the bench. It checks every ring entry written by an ARM or a launch, including APPLY in the launch cycle, a launch in the cycle after APPLY with the last shadow write back to back before it, and 120 random sets drawn near every limit and judged by the bench's own reading of the checks. It checks the sequence number of the entry that every launch names, and it re-arms after launches, once after a drain and once after an ARM that the scheduler refuses. Every ARM must leave the number of the current entry unchanged, and the first launch after it must be one above the last launch before it. It also checks that every counter and every interrupt bit has an event source in the bench, every event source against its counter and interrupt bit, the meeting cases on one counter and one interrupt bit, a counter read right behind its clear with events in the clear's access cycle and in both cycles of the read, reads of other registers right behind a counter read, a train of 100,000 events, saturation with an event in the setup cycle of the read, the command pulses, the coefficient port and the time latch. Its scheduler model answers an arm ten cycles after the command and ignores an arm in that time, and its time base model stays busy for 63 cycles after a step, as the timing section of the interface specification gives for the real units. With these it checks a second ARM while the scheduler arms, writes to each of ADDEND_NS, ADDEND_FRAC, SER_LATENCY and DES_LATENCY right behind an ARM, while armed, right behind a DISARM (judged by STATUS.ARMED in the write's setup cycle), after the disarm and during an ARM that the scheduler refuses, two CMD.STEP writes back to back, STEP_BUSY present only in the setup cycle, and busy rising in the access cycle, where the request must be held until the time base is free and then taken once. It measures the cycles from the last busy cycle of each unit, and from an ENABLE clear, to the rise of ``irq_o`` for IRQ IDLE, including a restart by the packer within the hold and one by the capture in the last cycle of the hold. It checks coefficient writes into the sets of the launched and the next pulse across an MF_SET change, with the write's setup cycle in the launch cycle and in the cycle after it, after an ARM, and with ENABLE clear. During a drain that starts right after a launch it checks that both sets are refused, including a write whose setup cycle is the last cycle before STATUS.IDLE rises, and that a write whose setup cycle is the cycle in which IDLE rises is taken. It reads STATUS in each of the first four ready cycles after a reset with all three units reporting busy. It applies the reset set, the same set with one nanosecond less, windows at and around the one-bin margin, and twelve trace selections with large counts and strides around the bound, each with the expected reason bits written into the test. ``regs_top`` checks through the top level that STATUS.IDLE is still 0 twenty cycles before the end of the hold and 1 after it.
 
 Four more runs of the unit bench, selected with ``+test``, cover the chirp registers and rules. ``regs_unit_chirp_regs`` checks the reset values of the new registers and VERSION, the writable bits of the chirp shadow registers, their capture by an ARM and by APPLY (all together and each alone, so that a swapped field shows), their refusal while APPLY is pending, and ``launch_regs_o``. It checks LAUNCH_MODE taken while disabled and idle and seen at the port in the cycle after the access cycle, and refused right behind the write that sets ENABLE, while enabled, right behind the ENABLE clear, in a drain held open by the compressor, and in the last setup cycle before STATUS.IDLE rises, while a write whose setup cycle is the cycle in which IDLE rises is taken. It checks DAC_LATENCY taken while disarmed with and without LOOP_EN, and refused right behind an ARM, while armed, under LOOP_EN while armed (ARMED bit only), right behind a DISARM (judged by STATUS.ARMED in the setup cycle) and during an ARM that the scheduler refuses. It checks the H port beat by beat: the beat only in the cycle after the access cycle, the set, the address, the sign of both parts, bits above 17 and the strobes ignored, the wrap within each set, the refusal while APPLY is pending with H_ADDR kept, and all 1,024 coefficients of set 1. ``regs_unit_chirp_checks`` measures the cycles from the access cycle of CMD.ARM to ``sched_cmd_o.arm`` in both modes, with the verdict settled, right behind a shadow write and right behind a mode change. It applies every chirp check at and one step past each limit (CHIRP_BINS and COMP_BINS at 0, 15, 16, 512, 513 and 1,023, COMP_SHIFT at 0, 10, 15, 16 and 31, CHIRP_F0 at ±0x1800_0000 and one beyond, sweep ends on ±64·0x1800_0000 and one rate step past from four starts, the chirp window on the period and one sample over for COMP_BINS of 16, 64, 511 and 512), all reasons at once, the reset set in both modes, two ARMs refused by chirp checks, and the same out-of-range chirp fields accepted in gate mode. It checks the reinit flag for a change of each chirp field in both modes, and 160 random chirp sets near the limits against the bench's reading of the checks. ``regs_unit_comp_sets`` runs the set rule in each mode: every set free while disabled and idle whatever ``comp_busy_i`` holds, the next pulse's set after an ARM, a COMP_SET change at launch n with the old set held by the launched pulse and then by ``comp_busy_i`` after launch n + 1, ``comp_busy_i`` falling in the access cycle of a write (refused) and rising in it (taken), a write whose setup cycle is a launch cycle, a drain with a pulse in flight, the setup cycles just before and at the rise of STATUS.IDLE, and a re-arm on the other set, after which the previous run's last pulse holds its set until the first launch. It also measures the idle hold from the compressor's ``idle_o``, with a restart in the last cycle of the hold. ``regs_unit_comp_counters`` checks CNT_OVERRANGE and IRQ OVERRANGE from the capture in gate mode and from the compressor in chirp mode with the other source ignored, CNT_COMP_SAT and IRQ COMP_SAT, ``irq_o`` through bit 27 of IRQ_ENABLE, a W1C and a clear that meet a new clamp, and saturation from a preset count.
+
+Two runs cover how an ARM settles a pending APPLY. ``regs_unit_apply_arm`` places the ARM's decision cycle D against its access cycle A (A + 1 with nothing close ahead, A + 2 right behind a shadow write or three cycles behind a launch) and puts a shadow write, a STATUS read, a W1C of REJECTED and ARM_REFUSED or a CMD.APPLY in each cycle from A + 1 to A + 13. Both events must fall in D and show on ``irq_o`` from D + 1, a shadow write set up in D must be refused and one set up in D + 1 taken, and an APPLY written in D or later must stay pending. ``regs_apply_lock`` plays the lock at the ports of jd_top for each failing check (period, window, trace selection and gauge), while disarmed, while armed with a DISARM before the first launch, and with ENABLE cleared. ARMs refused in their setup cycle, DISARM and the ENABLE clear must leave APPLY_PENDING set, the first ARM decided on the checks must reject the APPLY with the same reason bits in both fields, and the corrected set must then be taken, armed and launched.
 
 =======================  ======================================  ==================================================================
 Run                      Command                                 Result
@@ -159,6 +161,8 @@ regs_unit_chirp_regs     ``make run-regs_unit_chirp_regs``       PASS, 10,453 ch
 regs_unit_chirp_checks   ``make run-regs_unit_chirp_checks``     PASS, 15,294 checks, 68 random chirp sets accepted and 92 rejected
 regs_unit_comp_sets      ``make run-regs_unit_comp_sets``        PASS, 1,510 checks
 regs_unit_comp_counters  ``make run-regs_unit_comp_counters``    PASS, 106 checks
+regs_unit_apply_arm      ``make run-regs_unit_apply_arm``        PASS, 2,894 checks
+regs_apply_lock          ``make run-regs_apply_lock``            PASS, 633 checks, one launch and one gate after each corrected ARM
 =======================  ======================================  ==================================================================
 
 Counter saturation is reached by forcing a count of 0xFFFFFFF0 in the unit bench, because a train of 2^32 events does not fit in a test run. The register run at the top level checks the counters for their reset value and clearing, and the top-level runs ``top_counters`` and ``top_irq`` raise the events with traffic and compare every count with the reference model.
