@@ -138,18 +138,18 @@ Synthesis of the whole design
 
 ``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken on the synthesized netlist with an ideal clock, without wire parasitics and without recovery and removal checks, so it is an early figure and not a sign-off result. Slacks are in picoseconds, and a negative slack fails.
 
-The run of ``make synth`` on release 1.1, with the compressor, took 63 min on two threads beside a layout and other jobs, at a peak of 4.6 GB. It has 1,034,914 cells and 193,961 um2, of which the compressor has 603,401 cells and 62 % of the area.
+The run of ``make synth`` on the current RTL, with the compressor, took 47 min on two threads beside a layout and simulations, at a peak of 2.4 GB in synthesis and 3.7 GB in timing. It has 1,034,082 cells and 193,931 um2. Every one of the 2,618 endpoints that fail hold at BC is a ``wd_in`` pin of a macro, which a listing of the failing endpoints of that run showed. The unit table below is of the release's first RTL, on which the run had 1,034,914 cells, of which the compressor had 603,401 and 62 % of the area. The state streamer now has 38,229 cells and the control unit 28,983.
 
 =========  ===========  ===================
 Check      Worst slack  Failing endpoints
 =========  ===========  ===================
-WC setup   +122.6 ps    0
+WC setup   +105.3 ps    0
 WC hold    +47.9 ps     0
-BC setup   +1,032.7 ps  0
+BC setup   +1,025.0 ps  0
 BC hold    -1.9 ps      2,618
 =========  ===========  ===================
 
-The worst setup paths end at the scheduler's grid index (``index_q``) and launch offset (``desc_offset_q``). The release needed three runs. The first, on the RTL before the compressor took its cycle parity from the capture, missed WC setup by 12.2 ps at bits 31 and 32 of the scheduler's ``step1_check_q``, on a path from ``arm_count_q`` through the step notice and a carry chain, which the scheduler alone had met by 149.7 ps. The choice between the held and the fresh step notice was moved behind the first-stage adds. The second run then missed by 24.4 ps at two seconds bits of ``launch_desc_o``, from ``desc_ns_q`` through the comparison with one second into the seconds increment, so the descriptor now registers the sum less one second in the nanosecond stage (see Timing design). After the third run the descriptor's nanosecond register lost its top bit, which nothing read any more and which the third run's netlist does not contain, so that netlist is the release's logic. Both changes passed every scheduler and time base run. In the first run every failing hold endpoint was listed from the synthesized database, and every one was a ``wd_in`` pin of a macro, as in release 1.0. The later runs fail hold on the same number of endpoints with the same total of -4,684.4 ps, but their endpoints were not listed.
+The worst setup path of the current RTL starts at the carry of the scheduler's countdown (``u_countdown.value_carry_o``). In the release's own run the worst paths ended at the scheduler's grid index (``index_q``) and launch offset (``desc_offset_q``). The release needed three runs. The first, on the RTL before the compressor took its cycle parity from the capture, missed WC setup by 12.2 ps at bits 31 and 32 of the scheduler's ``step1_check_q``, on a path from ``arm_count_q`` through the step notice and a carry chain, which the scheduler alone had met by 149.7 ps. The choice between the held and the fresh step notice was moved behind the first-stage adds. The second run then missed by 24.4 ps at two seconds bits of ``launch_desc_o``, from ``desc_ns_q`` through the comparison with one second into the seconds increment, so the descriptor now registers the sum less one second in the nanosecond stage (see Timing design). After the third run the descriptor's nanosecond register lost its top bit, which nothing read any more and which the third run's netlist does not contain, so that netlist is the release's logic. Both changes passed every scheduler and time base run. In the first run every failing hold endpoint was listed from the synthesized database, and every one was a ``wd_in`` pin of a macro, as in release 1.0. The later runs fail hold on the same number of endpoints with the same total of -4,684.4 ps, but their endpoints were not listed.
 
 ==============================  ========
 Unit                            Cells
