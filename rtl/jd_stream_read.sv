@@ -224,22 +224,6 @@ module jd_stream_read
       ((res_dist == '0) && (res_burst_i > rd_burst_q)));
   assign ar_free = !ar_valid_q || ar_ready_i;
 
-  // Stop reading for a pulse whose ring entry an ARM has rewritten as reinitialized. The read
-  // pointer is kept through a drain, so it can stand on the entry that the next ARM rewrites.
-  logic rd_rewritten;
-
-  assign rd_entry = ring_i[rd_idx_q];
-  assign rd_rewritten = rd_valid_q && !rd_reinit_q && rd_entry.reinit && (rd_entry.seq == rd_seq_q);
-
-  // Issue only in cycles without a request, so the skip jump and the issue never meet. Issue
-  // only while the failed-write map has no update pending, so its lookup sees every resolved write.
-  assign issue = enable_i && rd_valid_q && !rd_reinit_q && !rd_rewritten &&
-      (rd_burst_q < rd_count_q) && !req_q.valid && (slots_used < ptr_t'(Slots)) && interlock_ok &&
-      ar_free && map_idle_i;
-  assign map_lookup_o = issue;
-  assign map_idx_o = rd_burst_q[BurstIndexWidth-1:0];
-  assign map_slot_o = alloc_ptr_q[SlotWidth-1:0];
-
   // Next pulse geometry, taken only once the ring holds the next seq
   ring_idx_t next_idx;
   logic next_known;
@@ -250,6 +234,40 @@ module jd_stream_read
   assign next_known = next_entry.valid && (next_entry.seq == rd_next_seq_q);
   assign advance = rd_valid_q && (rd_reinit_q || (rd_burst_q == rd_count_q)) && cur_valid_q &&
       (rd_seq_q == cur_seq_q) && (rd_idx_q == cur_idx_q) && !req_q.valid && next_known;
+
+  // Stop reading for a pulse whose ring entry an ARM has rewritten as reinitialized. The read
+  // pointer is kept through a drain, so it can stand on the entry that the next ARM rewrites.
+  logic rd_rewritten;
+
+  assign rd_entry = ring_i[rd_idx_q];
+  assign rd_rewritten = rd_valid_q && !rd_reinit_q && rd_entry.reinit && (rd_entry.seq == rd_seq_q);
+
+  // After a drain, read only for a pulse that was launched, which the entry of the pulse after it
+  // shows, until the next reinitialized pulse starts. The entry after the last launch keeps the
+  // configuration from before the drain, and no launch will ever use it.
+  logic drained_q;
+  logic rd_held;
+
+  assign rd_held = drained_q && !next_known;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= 1'b0;
+    end else if (!enable_i) begin
+      drained_q <= 1'b1;
+    end else if (flush_reinit) begin
+      drained_q <= 1'b0;
+    end
+  end
+
+  // Issue only in cycles without a request, so the skip jump and the issue never meet. Issue
+  // only while the failed-write map has no update pending, so its lookup sees every resolved write.
+  assign issue = enable_i && rd_valid_q && !rd_reinit_q && !rd_rewritten && !rd_held &&
+      (rd_burst_q < rd_count_q) && !req_q.valid && (slots_used < ptr_t'(Slots)) && interlock_ok &&
+      ar_free && map_idle_i;
+  assign map_lookup_o = issue;
+  assign map_idx_o = rd_burst_q[BurstIndexWidth-1:0];
+  assign map_slot_o = alloc_ptr_q[SlotWidth-1:0];
 
   // Track the pulse being read out
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -627,6 +645,7 @@ module jd_stream_read
   `JD_SR_ASSERT(a_ar_enable, !issue || enable_i)
   `JD_SR_ASSERT(a_ar_reinit, !issue || !rd_reinit_q)
   `JD_SR_ASSERT(a_ar_rewritten, !issue || !(rd_entry.reinit && (rd_entry.seq == rd_seq_q)))
+  `JD_SR_ASSERT(a_ar_launched, !issue || !drained_q || next_known)
   `JD_SR_ASSERT(a_ar_interlock, !issue || interlock_ok)
 
   // Prefetch RAM port used once per cycle
