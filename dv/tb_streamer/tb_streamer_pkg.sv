@@ -719,6 +719,19 @@ package tb_streamer_pkg;
         end
         default: fail($sformatf("unknown test %s", test));
       endcase
+      if (test inside {"reenable_ahead", "reenable_partial", "reenable_short", "reenable_window"}) launch_held();
+    endfunction
+
+    // Launch the held pulse when the window before it closes, the latest that the control allows,
+    // so that the entry after it is in the ring before the drain, as the launch writes it
+    function void launch_held();
+      pulse_plan prev;
+      pulse_plan next;
+      longint launch;
+      prev = pulses[HeldPulse - 1];
+      next = pulses[HeldPulse + 1];
+      launch = prev.start + 2 * longint'(prev.length);
+      if (launch < next.ring_write) next.ring_write = launch;
     endfunction
 
     // The control always writes the next entry, so plan one pulse that is never asked for
@@ -841,6 +854,17 @@ package tb_streamer_pkg;
       rewrite_cycle = now;
       restart_plan(HeldPulse, pulses[HeldPulse].start, 0);
       $display("cycle %0d: pulse %0d is now reinitialized", now, HeldPulse);
+    endfunction
+
+    // Rewrite the entry after the held pulse as reinitialized, as the ARM after a drain does to the
+    // pulse that the drain left unlaunched
+    function void reinit_after_held();
+      pulse_plan next;
+      next = pulses[HeldPulse + 1];
+      rewrite_cycle = now;
+      next.reinit = 1;
+      if (next.ring_write < 0 || next.ring_write <= now) vif.ring[next.ring_idx] = entry_of(next);
+      $display("cycle %0d: pulse %0d is now reinitialized", now, HeldPulse + 1);
     endfunction
 
     // Count the reads of a pulse raised up to a cycle
@@ -1464,6 +1488,10 @@ package tb_streamer_pkg;
           && now == drain_end + RewriteDelay) begin
         reinit_held();
       end
+      if (test inside {"reenable_ahead", "reenable_partial", "reenable_short", "reenable_window"}
+          && drain_end >= 0 && rewrite_cycle < 0 && now == drain_end + RewriteDelay) begin
+        reinit_after_held();
+      end
       if (mcfg.just_in_time && req.ar_valid && mem.ar_ready && ar_order.size() > 0) begin
         time_beats(mem.reads[$], ar_order[$]);
       end
@@ -1707,7 +1735,6 @@ package tb_streamer_pkg;
               || held.counts[REC_SKIPPED] == 0) begin
             fail("the held pulse did not get HIT, LATE and SKIPPED bins");
           end
-          if (pulses[HeldPulse + 1].counts[REC_STALE] == 0) fail("no STALE bin after the dropped writes");
         end
         default: ;
       endcase
@@ -1715,7 +1742,12 @@ package tb_streamer_pkg;
       // Check every other pulse served in full
       for (int n = 1; n <= last; n++) begin
         if (n == HeldPulse && test inside {"reenable_window", "reenable_reinit", "reenable_reinit_partial"}) continue;
-        if (n == HeldPulse + 1 && test == "reenable_window") continue;
+        if (n == HeldPulse + 1 && !(test inside {"reenable_reinit", "reenable_reinit_partial"})) begin
+          if (pulses[n].counts[REC_REINIT] != pulses[n].length) begin
+            fail($sformatf("pulse %0d after the held pulse is not reinitialized", n));
+          end
+          continue;
+        end
         if (pulses[n].counts[REC_HIT] != pulses[n].length) begin
           fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, pulses[n].counts[REC_HIT], pulses[n].length));
         end
