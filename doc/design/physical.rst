@@ -286,6 +286,20 @@ The first trace packer layout is of the RTL before this release's area changes, 
 
 The first capture layout is of the RTL before the capture unit announced the latest launch's ring index outside a window, refused launches included, so that a refused launch loads its NCO increment. It took 28 min in all at a peak of 4.3 GB, and the flow inserted 237 hold buffers after the clock tree. Its core is 3,376 µm² at 42 % utilization.
 
+Layouts with the reset release timed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layouts below were made under the current constraints, with ``rst_ni`` given the port budgets, and time its release as recovery and removal at both corners. They are of the current RTL of their unit, on six threads beside a synthesis and simulations, and ``make pnr-keep`` copied their reports to ``syn/layouts``. Recovery and removal are the worst slack of each check over both corners.
+
+===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
+Layout               DRC  WC setup  WC hold  BC setup  BC hold  Recovery  Removal  Cells   Macros  Result  Time      Memory
+===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
+jd_control           0    +412.4    +62.4    +878.2    +25.5    +674.4    +124.5   36,199  0       met     60 min    11.5 GB
+jd_state_streamer    0    +245.4    +56.7    +774.3    +0.6     +738.0    +130.7   45,239  4       met     46 min    19.4 GB
+===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
+
+Both met at the first attempt. The memory is the peak of detailed routing, which took 44 min for the control unit and 28 min for the streamer. The streamer's worst setup path starts at an input port, and its worst path between registers has +544.2 ps. Every other layout in the tables above was made while ``rst_ni`` was a false path and was not laid out again under these constraints.
+
 Synthesis of the reduced layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -140,7 +140,7 @@ When ``enable_i`` goes low the streamer issues no new AR or AW from that cycle o
 
 The read-ahead keeps its place through a drain. When ``enable_i`` rises again, reads go on from the first burst that was neither read nor asked for, under the rules of the Reads section, so no burst is read twice. A pulse that was launched before ``enable_i`` fell and whose bin 0 request comes after it rises again is served like any other pulse. The bins of bursts read before the drain are answered from the prefetch buffer, the other bursts are read once after ``enable_i`` rises, and every bin gets its status from the table under Record requests, which is HIT when its record has arrived in time. Bins that are asked for while ``enable_i`` is still low are LATE if their burst has not been read.
 
-The read-ahead can also have reached the pulse after the last launched one. The ARM that has to follow the drain rewrites that pulse's entry as reinitialized, and until then its reads go on at the state base and window length of the old entry. Their R responses are collected as usual, so an error response fires ``rerr``. Keep the old state area readable until the ARM and until the reads issued before it have completed, or reset the block before you set ENABLE again.
+The read-ahead can also have reached the pulse after the last launched one, whose ring entry keeps the configuration from before the drain and which is never launched. Once ``enable_i`` has been low, the streamer issues a read for a pulse only while ``ring_i`` holds the entry of the pulse after it, which the control writes when the pulse is launched. This holds until the bin 0 request of the next reinitialized pulse, and the first pulse launched after the ARM that must follow a drain is one. After a drain no read is therefore issued for a pulse that was not launched, and the state area in force before the drain is read only for the pulse launched before it.
 
 Reset
 -----
