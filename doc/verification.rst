@@ -77,7 +77,7 @@ The runs and what each one checks are listed below. A run marked as a known issu
    * - ``top_corners``
      - A bin faded to zero in both polarizations and a latency burst longer than the prefetch.
    * - ``streamer_*``
-     - The streamer alone: order and exactly-once over random pulses, latency bursts, DR-3, DR-12, superseded writes, R errors, reinitialized pulses, drain, reset in mid-traffic, write data before the address, throughput over four full pulses, random stress, the cases found by the protocol models, reads whose failed-write bit arrives in the cycle that their first record is classified (``streamer_map_deadline``), and ENABLE set again while a launched pulse waits for its requests (``streamer_reenable_*``). In the last the waiting pulse's read-ahead is whole, stopped by the full prefetch or cut by a drain of 32 cycles, and ENABLE rises before its first request or 1,040 bins into it. Every burst must be read once, every bin must get the status that the table gives, and every record must be written once. Two of them rewrite the waiting pulse's entry as reinitialized, during the drain and 8 cycles after ENABLE rises, and no read of that pulse may follow the rewrite. Every AR of every streamer run is checked against a second read of one burst for one pulse, and against repeating an address that has had no write attempt since its last read.
+     - The streamer alone: order and exactly-once over random pulses, latency bursts, DR-3, DR-12, superseded writes, R errors, reinitialized pulses, drain, reset in mid-traffic, write data before the address, throughput over four full pulses, random stress, the cases found by the protocol models, reads whose failed-write bit arrives in the cycle that their first record is classified (``streamer_map_deadline``), and ENABLE set again while a launched pulse waits for its requests (``streamer_reenable_*``). In the last the waiting pulse's read-ahead is whole, stopped by the full prefetch or cut by a drain of 32 cycles, and ENABLE rises before its first request or 1,040 bins into it. Every burst must be read once, every bin must get the status that the table gives, and every record must be written once. The waiting pulse is launched, with the entry after it in the ring, before the drain. In four of these runs the entry after it is rewritten as reinitialized 8 cycles after ENABLE rises, as the ARM does, and that pulse must be REINIT in full. The other two rewrite the waiting pulse's own entry, during the drain and 8 cycles after ENABLE rises, and no read of that pulse may follow the rewrite. Every AR of every streamer run is checked against a second read of one burst for one pulse, and against repeating an address that has had no write attempt since its last read.
    * - ``converter``
      - Ramp and PRBS checkers lock, count injected errors and raise IRQ TP_ERR; full-scale codes overrange every in-window bin in CNT_OVERRANGE and in the trailer.
    * - ``launch_subbin_step``
