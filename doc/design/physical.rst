@@ -138,7 +138,7 @@ Synthesis of the whole design
 
 ``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken on the synthesized netlist with an ideal clock, without wire parasitics and without recovery and removal checks, so it is an early figure and not a sign-off result. Slacks are in picoseconds, and a negative slack fails.
 
-The run of ``make synth`` on the current RTL, with the compressor, took 47 min on two threads beside a layout and simulations, at a peak of 2.4 GB in synthesis and 3.7 GB in timing. It has 1,034,082 cells and 193,931 um2. Every one of the 2,618 endpoints that fail hold at BC is a ``wd_in`` pin of a macro, which a listing of the failing endpoints of that run showed. The unit table below is of the release's first RTL, on which the run had 1,034,914 cells, of which the compressor had 603,401 and 62 % of the area. The state streamer now has 38,229 cells and the control unit 28,983.
+The run of ``make synth`` on the current RTL, with the compressor, took 34 min of synthesis and 31 s of timing on two threads beside a layout and simulations, at a peak of 2.4 GB in synthesis and 3.7 GB in timing. It has 1,035,652 cells and 194,057 um2. Every one of the 2,618 endpoints that fail hold at BC is a ``wd_in`` pin of a macro, which a listing of the failing endpoints of that run showed. The unit table below is of the release's first RTL, on which the run had 1,034,914 cells, of which the compressor had 603,401 and 62 % of the area. The state streamer now has 37,932 cells and the control unit 28,983.
 
 =========  ===========  ===================
 Check      Worst slack  Failing endpoints
