@@ -87,11 +87,8 @@ export SKIP_LAST_GASP ?= 1
 
 # Repair hold to a margin, because the fakeram macros need 50 ps of hold at the fast corner and the
 # extracted wires after detailed routing come out a few picoseconds faster than the global-route estimate.
-# The reduced matched filter's coefficient memory still missed by 0.7 ps with 20 ps, and the state
-# streamer's prefetch memories by 4.0 ps, so both get 35 ps.
+# The reduced matched filter's coefficient memory still missed by 0.7 ps with 20 ps, so it gets 35 ps.
 ifeq ($(DESIGN_NICKNAME),jd_dc_mf_8taps)
-export HOLD_SLACK_MARGIN ?= 35
-else ifeq ($(DESIGN_NICKNAME),jd_state_streamer)
 export HOLD_SLACK_MARGIN ?= 35
 endif
 export HOLD_SLACK_MARGIN ?= 20
