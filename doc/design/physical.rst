@@ -295,10 +295,10 @@ The layouts below were made under the current constraints, with ``rst_ni`` given
 Layout               DRC  WC setup  WC hold  BC setup  BC hold  Recovery  Removal  Cells   Macros  Result  Time      Memory
 ===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
 jd_control           0    +412.4    +62.4    +878.2    +25.5    +674.4    +124.5   36,199  0       met     60 min    11.5 GB
-jd_state_streamer    0    +245.4    +56.7    +774.3    +0.6     +738.0    +130.7   45,239  4       met     46 min    19.4 GB
+jd_state_streamer    0    +318.1    +59.8    +827.1    -4.0     +723.8    +104.1   44,773  4       MISS    40 min    17.0 GB
 ===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
 
-Both met at the first attempt. The memory is the peak of detailed routing, which took 44 min for the control unit and 28 min for the streamer. The streamer's worst setup path starts at an input port, and its worst path between registers has +544.2 ps. Every other layout in the tables above was made while ``rst_ni`` was a false path and was not laid out again under these constraints.
+The control unit met every check at the first attempt. The streamer met every check but hold at BC, which it missed by up to 4.0 ps on 32 data pins of its prefetch memories (46.4 ps in all), because the wires after detailed routing came out faster than the global-route estimate that hold repair works from, as for the gauge filter and the matched filter at 8 taps above. Its worst setup path starts at an input port, and its worst path between registers has +504.6 ps. The second attempt repaired hold to a margin of 35 ps and stopped in global route, where detailed placement could not place one of the inserted buffers (DPL-0036), so ``syn/config.mk`` keeps the margin of 20 ps and the miss stands. A layout of the RTL before the read side held its issue after a drain for pulses that were not launched (one register and one term of the issue decision fewer) met every check with the same flow, with +0.6 ps of hold at BC, 45,239 cells and 19.4 GB in detailed routing. The memory is the peak of detailed routing, which took 44 min for the control unit and 26 min for the streamer. Every other layout in the tables above was made while ``rst_ni`` was a false path and was not laid out again under these constraints.
 
 Synthesis of the reduced layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
