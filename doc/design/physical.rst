@@ -520,10 +520,9 @@ Checks not run
 The following checks were not run, or did not complete, and none of them counts as passed.
 
 * The full-size matched filter and phase demodulator were not laid out. Their reduced layouts stand for them as the Reduced layouts section describes.
-* No layout of the pulse compressor was run. Its sub-modules and reduced layouts were synthesized only, and the engines at 16 points and the rotation alone were not simulated.
-* The whole design with the compressor has no synthesis result here, so the compressor's paths were timed only in the module runs above, each with port budgets at its boundary.
+* Of the pulse compressor only the output stage, the H memory, the output buffer and one spectral product were laid out. The block former, the event queue, the flags, the engines at 16 points and the inverse engine's last rotation have no finished layout, and the engines at 16 points and the rotation alone were not simulated.
 * The whole design was not laid out, so the BC hold failures on the macro data pins after synthesis were not shown to be repaired in the full design.
-* No layout of release 1.0 or 1.1 timed the release of ``rst_ni``, because it was a false path when they were made.
+* Only the control unit and the state streamer were laid out with the release of ``rst_ni`` timed. No other layout of release 1.0 or 1.1 timed it, because it was a false path when they were made. The streamer's layout misses hold at BC by 4.0 ps on its prefetch memories.
 * The path from the top level's reset synchronizer to the ``rst_ni`` of each unit is timed by no run. The unit layouts assume the port budgets for it, the whole-design synthesis does not time recovery and removal, and no layout of the top level exists.
 * The build folders of the layouts marked "not kept" in the layout table were not kept. Their rows were read from the reports of those runs, and ``make pnr-summary`` cannot print them again.
 * The gate-level tests run without timing, so they show the netlist's function only. No SDF annotation or timing simulation was run.
