@@ -110,3 +110,24 @@ endtask
 task automatic wait_cycles(input int n);
   repeat (n) @(negedge clk);
 endtask
+
+// Poll STATUS.IDLE, failing after a bound well past the hold
+task automatic wait_idle(string what);
+  logic [31:0] data;
+  for (int n = 0; n < 1000; n++) begin
+    rd("STATUS", data);
+    if ((data & jd_const("JD_STATUS_IDLE")) != 0) return;
+  end
+  fail($sformatf("STATUS.IDLE never set %s", what));
+endtask
+
+// APPLY_STATUS of a refused ARM and of a rejected APPLY, with their reason bits
+function automatic logic [31:0] arm_refused_status(logic [3:0] reasons);
+  return jd_const("JD_APPLY_STATUS_ARM_REFUSED")
+      | (32'(reasons) << jd_const("JD_APPLY_STATUS_ARM_REASON_SHIFT"));
+endfunction
+
+function automatic logic [31:0] apply_rejected_status(logic [3:0] reasons);
+  return jd_const("JD_APPLY_STATUS_APPLY_REJECTED")
+      | (32'(reasons) << jd_const("JD_APPLY_STATUS_APPLY_REASON_SHIFT"));
+endfunction

@@ -399,16 +399,6 @@ function automatic logic [31:0] lock_status_bits();
       | jd_const("JD_STATUS_APPLY_PENDING");
 endfunction
 
-function automatic logic [31:0] apply_rejected(logic [3:0] reasons);
-  return jd_const("JD_APPLY_STATUS_APPLY_REJECTED")
-      | (32'(reasons) << jd_const("JD_APPLY_STATUS_APPLY_REASON_SHIFT"));
-endfunction
-
-function automatic logic [31:0] arm_refused(logic [3:0] reasons);
-  return jd_const("JD_APPLY_STATUS_ARM_REFUSED")
-      | (32'(reasons) << jd_const("JD_APPLY_STATUS_ARM_REASON_SHIFT"));
-endfunction
-
 // Check the control bits of STATUS, APPLY_STATUS and the APPLY and ARM interrupts
 task automatic expect_lock(string what, logic [31:0] status, logic [31:0] apply_status,
                            logic [31:0] irqs);
@@ -419,16 +409,6 @@ task automatic expect_lock(string what, logic [31:0] status, logic [31:0] apply_
   check_eq($sformatf("%s: APPLY_STATUS", what), data, apply_status);
   rd("IRQ_STATUS", data);
   check_eq($sformatf("%s: APPLIED, REJECTED and ARM_REFUSED", what), data & lock_irqs(), irqs);
-endtask
-
-// Poll STATUS.IDLE, failing after a bound well past the hold
-task automatic wait_idle(string what);
-  logic [31:0] data;
-  for (int n = 0; n < 1000; n++) begin
-    rd("STATUS", data);
-    if ((data & jd_const("JD_STATUS_IDLE")) != 0) return;
-  end
-  fail($sformatf("STATUS.IDLE never set %s", what));
 endtask
 
 // Place T0 ahead of the time base by the given number of nanoseconds
@@ -478,7 +458,7 @@ task automatic lock_arm(string what, logic [3:0] reasons);
   check_true($sformatf("%s: ARM with ENABLE set while disarmed answered with PSLVERR", what), !err);
   wait_cycles(14);
   expect_lock($sformatf("%s, ARM on the failing set", what), jd_const("JD_STATUS_ENABLE"),
-              apply_rejected(reasons) | arm_refused(reasons),
+              apply_rejected_status(reasons) | arm_refused_status(reasons),
               jd_const("JD_IRQ_REJECTED") | jd_const("JD_IRQ_ARM_REFUSED"));
 endtask
 
@@ -498,7 +478,7 @@ task automatic lock_recover(string what, string field, logic [31:0] good, logic 
   wait_cycles(14);
   expect_lock($sformatf("%s, ARM on the corrected set", what),
               jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_ARMED"),
-              apply_rejected(reasons) | jd_const("JD_APPLY_STATUS_ARM_OK"), 0);
+              apply_rejected_status(reasons) | jd_const("JD_APPLY_STATUS_ARM_OK"), 0);
 
   // Poll for the launch at T0, about 10,700 cycles ahead
   for (int n = 0; n < 8000 && launched == 0; n++) apb_read(12'(jd_reg("CNT_LAUNCHED")), launched, err);
@@ -522,7 +502,7 @@ task automatic lock_disarmed_period();
   wr("CMD", jd_const("JD_CMD_DISARM"));
   wr("CTRL", 0);
   wait_idle("after the ARM on the failing period");
-  expect_lock("period, drained", jd_const("JD_STATUS_IDLE"), apply_rejected(period) | arm_refused(period), 0);
+  expect_lock("period, drained", jd_const("JD_STATUS_IDLE"), apply_rejected_status(period) | arm_refused_status(period), 0);
   wr("CTRL", jd_const("JD_CTRL_ENABLE"));
   lock_recover("period", "PERIOD_NS", 10_000, period);
 endtask
@@ -548,13 +528,13 @@ task automatic lock_armed_period();
   expect_lock("armed period, ARM while armed",
               jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_ARMED")
               | jd_const("JD_STATUS_APPLY_PENDING"),
-              arm_refused(0), jd_const("JD_IRQ_ARM_REFUSED"));
+              arm_refused_status(0), jd_const("JD_IRQ_ARM_REFUSED"));
 
   // DISARM ahead of the first launch leaves it pending too
   wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
   wr("CMD", jd_const("JD_CMD_DISARM"));
   expect_lock("armed period, DISARM",
-              jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_APPLY_PENDING"), arm_refused(0), 0);
+              jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_APPLY_PENDING"), arm_refused_status(0), 0);
   rd("CNT_LAUNCHED", data);
   check_eq("armed period: launches before the DISARM", data, 0);
   lock_arm("armed period", period);
@@ -581,15 +561,15 @@ task automatic lock_enable_clear_gauge();
   apb_write(12'(jd_reg("CMD")), jd_const("JD_CMD_ARM"), err);
   check_true("gauge: ARM with ENABLE clear gave no PSLVERR", err);
   wait_cycles(14);
-  expect_lock("gauge, ARM with ENABLE clear", jd_const("JD_STATUS_APPLY_PENDING"), arm_refused(0),
+  expect_lock("gauge, ARM with ENABLE clear", jd_const("JD_STATUS_APPLY_PENDING"), arm_refused_status(0),
               jd_const("JD_IRQ_ARM_REFUSED"));
   wait_idle("with the GAUGE APPLY pending");
   wr("IRQ_STATUS", jd_const("JD_IRQ_ALL"));
   expect_lock("gauge, drained", jd_const("JD_STATUS_IDLE") | jd_const("JD_STATUS_APPLY_PENDING"),
-              arm_refused(0), 0);
+              arm_refused_status(0), 0);
   wr("CTRL", jd_const("JD_CTRL_ENABLE"));
   expect_lock("gauge, enabled again",
-              jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_APPLY_PENDING"), arm_refused(0), 0);
+              jd_const("JD_STATUS_ENABLE") | jd_const("JD_STATUS_APPLY_PENDING"), arm_refused_status(0), 0);
   wr_refused("GAUGE", 1);
   lock_arm("gauge", range);
   lock_recover("gauge", "GAUGE", 1, range);

@@ -1030,16 +1030,6 @@ task automatic unit_commands();
 
 endtask
 
-// Poll STATUS.IDLE, failing after a bound well past the hold
-task automatic wait_idle(string what);
-  logic [31:0] data;
-  for (int n = 0; n < 1000; n++) begin
-    rd("STATUS", data);
-    if ((data & jd_const("JD_STATUS_IDLE")) != 0) return;
-  end
-  fail($sformatf("STATUS.IDLE never set %s", what));
-endtask
-
 // Count falling edges until irq_o rises, up to four holds
 task automatic cycles_to_irq(output int n);
   n = 0;
@@ -1597,16 +1587,6 @@ localparam int DecisionBehind = 2;
 
 // Transfers placed behind an ARM, from A + 2 to A + 13
 localparam int DecisionSweep = 12;
-
-function automatic logic [31:0] arm_refused_status(logic [3:0] reasons);
-  return jd_const("JD_APPLY_STATUS_ARM_REFUSED")
-      | (32'(reasons) << jd_const("JD_APPLY_STATUS_ARM_REASON_SHIFT"));
-endfunction
-
-function automatic logic [31:0] apply_rejected_status(logic [3:0] reasons);
-  return jd_const("JD_APPLY_STATUS_APPLY_REJECTED")
-      | (32'(reasons) << jd_const("JD_APPLY_STATUS_APPLY_REASON_SHIFT"));
-endfunction
 
 // Arm, then run one more transfer with its setup cycle in A + 1 + delay and its access cycle
 // in A + 2 + delay

@@ -719,7 +719,13 @@ package tb_streamer_pkg;
         end
         default: fail($sformatf("unknown test %s", test));
       endcase
-      if (test inside {"reenable_ahead", "reenable_partial", "reenable_short", "reenable_window"}) launch_held();
+      if (held_launched()) launch_held();
+    endfunction
+
+    // Tell whether the run's held pulse is launched before the drain, so that the ARM reinitializes the
+    // pulse after it, rather than the held pulse itself
+    function bit held_launched();
+      return test inside {"reenable_ahead", "reenable_partial", "reenable_short", "reenable_window"};
     endfunction
 
     // Launch the held pulse when the window before it closes, the latest that the control allows,
@@ -1488,8 +1494,7 @@ package tb_streamer_pkg;
           && now == drain_end + RewriteDelay) begin
         reinit_held();
       end
-      if (test inside {"reenable_ahead", "reenable_partial", "reenable_short", "reenable_window"}
-          && drain_end >= 0 && rewrite_cycle < 0 && now == drain_end + RewriteDelay) begin
+      if (held_launched() && drain_end >= 0 && rewrite_cycle < 0 && now == drain_end + RewriteDelay) begin
         reinit_after_held();
       end
       if (mcfg.just_in_time && req.ar_valid && mem.ar_ready && ar_order.size() > 0) begin
@@ -1742,7 +1747,7 @@ package tb_streamer_pkg;
       // Check every other pulse served in full
       for (int n = 1; n <= last; n++) begin
         if (n == HeldPulse && test inside {"reenable_window", "reenable_reinit", "reenable_reinit_partial"}) continue;
-        if (n == HeldPulse + 1 && !(test inside {"reenable_reinit", "reenable_reinit_partial"})) begin
+        if (n == HeldPulse + 1 && held_launched()) begin
           if (pulses[n].counts[REC_REINIT] != pulses[n].length) begin
             fail($sformatf("pulse %0d after the held pulse is not reinitialized", n));
           end
