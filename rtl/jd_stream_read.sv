@@ -243,11 +243,24 @@ module jd_stream_read
   assign rd_rewritten = rd_valid_q && !rd_reinit_q && rd_entry.reinit && (rd_entry.seq == rd_seq_q);
 
   // After a drain, read only for a pulse that was launched, which the entry of the pulse after it
-  // shows, until the next reinitialized pulse starts. The entry after the last launch keeps the
-  // configuration from before the drain, and no launch will ever use it.
+  // shows. The entry after the last launch keeps the configuration from before the drain, and no
+  // launch will ever use it. The hold ends once the next pulse's entry, the only one without its
+  // successor, reads reinitialized, which the ARM after a drain writes before the first launch.
+  // That launch can be refused without a bin 0 request, so its flush cannot end the hold.
   logic drained_q;
   logic rd_held;
+  logic [RingDepth-1:0] entry_open;
+  logic rearmed;
 
+  always_comb begin
+    for (int unsigned k = 0; k < RingDepth; k++) begin
+      entry_open[k] = ring_i[k].valid && ring_i[k].reinit &&
+          !(ring_i[ring_idx_t'(k + 1)].valid &&
+            (ring_i[ring_idx_t'(k + 1)].seq == ring_i[k].seq + SeqWidth'(1'b1)));
+    end
+  end
+
+  assign rearmed = |entry_open;
   assign rd_held = drained_q && !next_known;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,7 +268,7 @@ module jd_stream_read
       drained_q <= 1'b0;
     end else if (!enable_i) begin
       drained_q <= 1'b1;
-    end else if (flush_reinit) begin
+    end else if (rearmed) begin
       drained_q <= 1'b0;
     end
   end
