@@ -661,6 +661,25 @@ module jd_stream_read
   `JD_SR_ASSERT(a_ar_launched, !issue || !drained_q || next_known)
   `JD_SR_ASSERT(a_ar_interlock, !issue || interlock_ok)
 
+  // The hold starts only in a drain, and ends only with the read pointer on a launched,
+  // reinitialized or rewritten pulse
+  logic aux_enable_q;
+  logic aux_drained_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aux_enable_q  <= 1'b0;
+      aux_drained_q <= 1'b0;
+    end else begin
+      aux_enable_q  <= enable_i;
+      aux_drained_q <= drained_q;
+    end
+  end
+
+  `JD_SR_ASSERT(a_hold_start, !drained_q || aux_drained_q || !aux_enable_q)
+  `JD_SR_ASSERT(a_hold_end, !(drained_q && enable_i && rearmed) || !rd_valid_q || rd_reinit_q ||
+                rd_rewritten || next_known)
+
   // Prefetch RAM port used once per cycle
   `JD_SR_ASSERT(a_ram_port, !(rbeat_valid_q && ro3_q.read && (rbeat_q.ram == ro3_q.ram)))
 

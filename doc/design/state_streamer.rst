@@ -37,7 +37,7 @@ The read pointer names the next burst to read: the pulse's ring index, seq, burs
 
 Each request of the pointer's pulse moves the pointer past the requested burst if it is not already past it, which is how a burst whose bins have started is skipped. The jump is a single 13-bit increment of the request's burst index, so a pointer that fell behind catches up in one cycle.
 
-The pointer keeps its place while ``enable_i`` is low, and only the issue waits for ``enable_i``. The slots that it has filled for a launched pulse stay valid through a drain, and a pointer that was cleared would reopen that pulse at burst 1 and read its first bursts a second time. Because the pointer moves on during a drain, it can stand on the ring entry of the pulse that the next ARM rewrites as reinitialized with the same seq. The pointer therefore compares that entry with its own seq in every cycle. In the cycle in which the entry reads reinitialized, the issue is held off, and the pointer is marked as having nothing to read, so the entry's bin 0 request flushes the reads already made for it. The entry after the last launched pulse keeps the configuration from before the drain, and no launch will use it, so a register (``drained_q``) set while ``enable_i`` is low holds the issue for any pulse whose successor entry is not in the ring yet. The control writes that entry at the pulse's launch, so the pulse launched before the drain is still read. The register clears at the bin 0 request of the next reinitialized pulse, which the first launch after the ARM always is.
+The pointer keeps its place while ``enable_i`` is low, and only the issue waits for ``enable_i``. The slots that it has filled for a launched pulse stay valid through a drain, and a pointer that was cleared would reopen that pulse at burst 1 and read its first bursts a second time. Because the pointer moves on during a drain, it can stand on the ring entry of the pulse that the next ARM rewrites as reinitialized with the same seq. The pointer therefore compares that entry with its own seq in every cycle. In the cycle in which the entry reads reinitialized, the issue is held off, and the pointer is marked as having nothing to read, so the entry's bin 0 request flushes the reads already made for it. The entry after the last launched pulse keeps the configuration from before the drain, and no launch will use it, so a register (``drained_q``) set while ``enable_i`` is low holds the issue for any pulse whose successor entry is not in the ring yet. The control writes that entry at the pulse's launch, so the pulse launched before the drain is still read. The hold ends in the cycle after one in which ``enable_i`` is high and a valid reinitialized entry stands in the ring while the entry after it does not hold a valid entry with the next seq. In the order in which the control writes the ring, only the newest entry lacks its successor, and it reads reinitialized once the ARM after the drain has rewritten it, or when the last launch before the drain wrote it that way. Every other entry belongs to a launched pulse, and no read is issued on a reinitialized entry, so the end of the hold never exposes an entry from before the drain that was not launched. The hold ends before the first launch after the ARM, also when the capture refuses that launch and its pulse never has a bin 0 request. The bin 0 request of a reinitialized pulse does not end it, because a pulse launched before the drain can be asked for after ``enable_i`` rises and before the ARM, while the entry after it still holds the configuration from before the drain.
 
 Issue
 ~~~~~
@@ -251,6 +251,8 @@ a_ar_enable, a_aw_enable                No AR or AW loaded while ``enable_i`` is
 a_ar_reinit                             No read for a reinitialized pulse
 a_ar_rewritten                          No read for a pulse whose ring entry has been rewritten as reinitialized
 a_ar_launched                           After a drain, no read for a pulse whose successor entry is not in the ring
+a_hold_start                            The read-ahead hold starts only after a cycle with ``enable_i`` low
+a_hold_end                              When the hold ends, the read pointer is invalid or on a reinitialized, rewritten or launched pulse
 a_rd_kept                               The read pointer is valid whenever a pulse has been asked for, drains included
 a_rd_on_slots                           A pulse whose reads wait in the slots finds the read pointer on it at its bin 0 request
 a_ar_stable, a_aw_stable, a_w_stable    VALID held until READY with a stable payload

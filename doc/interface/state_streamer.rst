@@ -140,7 +140,7 @@ When ``enable_i`` goes low the streamer issues no new AR or AW from that cycle o
 
 The read-ahead keeps its place through a drain. When ``enable_i`` rises again, reads go on from the first burst that was neither read nor asked for, under the rules of the Reads section, so no burst is read twice. A pulse that was launched before ``enable_i`` fell and whose bin 0 request comes after it rises again is served like any other pulse. The bins of bursts read before the drain are answered from the prefetch buffer, the other bursts are read once after ``enable_i`` rises, and every bin gets its status from the table under Record requests, which is HIT when its record has arrived in time. Bins that are asked for while ``enable_i`` is still low are LATE if their burst has not been read.
 
-The read-ahead can also have reached the pulse after the last launched one, whose ring entry keeps the configuration from before the drain and which is never launched. Once ``enable_i`` has been low, the streamer issues a read for a pulse only while ``ring_i`` holds the entry of the pulse after it, which the control writes when the pulse is launched. This hold ends in the cycle after one in which ``enable_i`` is high and ``ring_i`` holds a valid reinitialized entry without its successor, that is, a reinitialized entry of seq s while no valid entry holds s + 1. Such an entry is the entry of the next pulse once an ARM has rewritten it, so the ARM that must follow a drain ends the hold one cycle after its entry shows on ``ring_i``, whether the capture later takes or refuses that pulse. A reinitialized entry that was written before the drain and not launched ends the hold as soon as ``enable_i`` rises. After a drain no read is therefore issued for a pulse whose entry dates from before the drain and which was not launched before it, and the state area in force before the drain is read only for pulses launched before the drain. From the second pulse after the first launch after the ARM on, reads start at the previous pulse's bin 0 request as in the Reads section, even when that first launch was refused.
+The read-ahead can also have reached the pulse after the last launched one, whose ring entry keeps the configuration from before the drain and which is never launched. Once ``enable_i`` has been low, the streamer issues a read for a pulse only while ``ring_i`` holds the entry of the pulse after it, which the control writes when the pulse is launched. This hold ends in the cycle after one in which ``enable_i`` is high and ``ring_i`` holds a valid reinitialized entry without its successor, that is, a reinitialized entry of seq s whose following ring entry (index plus one, modulo 4) is not a valid entry of seq s + 1. Such an entry is the entry of the next pulse once an ARM has rewritten it, so the ARM that must follow a drain ends the hold one cycle after its entry shows on ``ring_i``, whether the capture later takes or refuses that pulse. A reinitialized entry that was written before the drain and not launched ends the hold as soon as ``enable_i`` rises. After a drain no read is therefore issued for a pulse whose entry dates from before the drain and which was not launched before it, and the state area in force before the drain is read only for pulses launched before the drain. From the second pulse after the first launch after the ARM on, reads start at the previous pulse's bin 0 request as in the Reads section, even when that first launch was refused.
 
 Reset
 -----

@@ -21,6 +21,9 @@ package tb_streamer_pkg;
   localparam int WindowRiseBin = 1040;
   localparam int RewriteDelay = 8;
 
+  // Hold the ARM back this many cycles after the held pulse's bin 0 request, well past its last write
+  localparam int ArmDelay = 2000;
+
   // Cycles of 1.875 ns in a time given in ns
   function automatic longint ns_to_cycles(longint ns);
     return (ns * 8 + 14) / 15;
@@ -95,6 +98,7 @@ package tb_streamer_pkg;
     longint req_start = -1;
     int bins_asked;
     bit phantom;
+    bit refused;
     int counts[rec_status_e];
     int first_burst[rec_status_e];
 
@@ -459,6 +463,7 @@ package tb_streamer_pkg;
     longint idle_cycle = -1;
     longint rewrite_cycle = -1;
     int reads_open_at_drain;
+    logic [AxiAddrWidth-13:0] arm_base;
 
     // Bursts read since the last write attempt to the same address
     bit read_unwritten[longint];
@@ -717,6 +722,19 @@ package tb_streamer_pkg;
           for (int n = 0; n < 7; n++) void'(add_pulse(2048, 2 * 2048 + 3000, area[3], 0));
           demod_in_drain = 1;
         end
+        "reenable_refused", "reenable_reinit_early": begin
+          // Plan every pulse at the pre-drain area, which the ARM later moves from the held pulse's successor on
+          for (int n = 0; n < 10; n++) begin
+            void'(add_pulse(256, p10, area[0], test == "reenable_reinit_early" && n == HeldPulse));
+          end
+          arm_base = area[1];
+          launch_held();
+          if (test == "reenable_refused") pulses[HeldPulse + 1].refused = 1;
+
+          // Keep every read slower than RingLead cycles, so a read that waits for the pulse's own launch is late
+          mcfg.lat_min = ns_to_cycles(200);
+          mcfg.lat_max = ns_to_cycles(1500);
+        end
         default: fail($sformatf("unknown test %s", test));
       endcase
       if (held_launched()) launch_held();
@@ -821,6 +839,10 @@ package tb_streamer_pkg;
             go = attempt_of.exists(key(HeldPulse - 1, prev.bursts() - 1))
                 && attempt_of[key(HeldPulse - 1, prev.bursts() - 1)].b_cycle >= 0;
           end
+          "reenable_refused": go = reads.exists(key(HeldPulse, held.bursts() - 1));
+          "reenable_reinit_early": begin
+            go = now > pulses[HeldPulse + 1].ring_write && pulse_writes_resolved(HeldPulse - 1);
+          end
           default: go = 0;
         endcase
         if (go) begin
@@ -871,6 +893,19 @@ package tb_streamer_pkg;
       next.reinit = 1;
       if (next.ring_write < 0 || next.ring_write <= now) vif.ring[next.ring_idx] = entry_of(next);
       $display("cycle %0d: pulse %0d is now reinitialized", now, HeldPulse + 1);
+    endfunction
+
+    // Rewrite only the entry after the held pulse as reinitialized at the new area, as the ARM does;
+    // its successor keeps its planned write at that pulse's launch
+    function void arm_after_held();
+      pulse_plan next;
+      next = pulses[HeldPulse + 1];
+      rewrite_cycle = now;
+      next.reinit = 1;
+      for (int i = next.index; i < pulses.size(); i++) pulses[i].base = arm_base;
+      vif.ring[next.ring_idx] = entry_of(next);
+      $display("cycle %0d: pulse %0d is now reinitialized at area %h, pulse %0d entry due at cycle %0d", now,
+               next.index, arm_base, next.index + 1, pulses[next.index + 1].ring_write);
     endfunction
 
     // Count the reads of a pulse raised up to a cycle
@@ -1240,6 +1275,13 @@ package tb_streamer_pkg;
       req = '0;
       if (req_pulse >= pulses.size()) return req;
       p = pulses[req_pulse];
+
+      // Skip a refused launch, which asks for no bin
+      if (p.refused && req_bin == 0) begin
+        req_pulse++;
+        if (req_pulse >= pulses.size()) return req;
+        p = pulses[req_pulse];
+      end
       if (p.phantom) return req;
       if (req_bin == 0 && !enable && !demod_in_drain) return req;
       if (now != p.start + 2 * longint'(req_bin)) return req;
@@ -1497,6 +1539,13 @@ package tb_streamer_pkg;
       if (held_launched() && drain_end >= 0 && rewrite_cycle < 0 && now == drain_end + RewriteDelay) begin
         reinit_after_held();
       end
+      if (test == "reenable_refused" && drain_end >= 0 && rewrite_cycle < 0 && now == drain_end + RewriteDelay) begin
+        arm_after_held();
+      end
+      if (test == "reenable_reinit_early" && rewrite_cycle < 0 && pulses[HeldPulse].req_start >= 0
+          && now == pulses[HeldPulse].req_start + ArmDelay) begin
+        arm_after_held();
+      end
       if (mcfg.just_in_time && req.ar_valid && mem.ar_ready && ar_order.size() > 0) begin
         time_beats(mem.reads[$], ar_order[$]);
       end
@@ -1545,6 +1594,10 @@ package tb_streamer_pkg;
       add_phantom();
       mem = new(vif, rng, mcfg);
       if (test == "raw_garbage") mem.garbage_tag = pulses[0].seq % 16;
+
+      // Tag unwritten memory so that the pulse after the refused one, which reads an area nobody wrote,
+      // never takes it for its predecessor's record
+      if (test == "reenable_refused") mem.garbage_tag = (pulses[HeldPulse + 1].seq + 8) % 16;
 
       watchdog = plan_end() + 200_000;
       vif.ring = '0;
@@ -1611,6 +1664,8 @@ package tb_streamer_pkg;
     // Move pulse next to start at the given cycle, reinitialized, and keep the rest in step
     function void restart_plan(int next, longint start, bit trim);
       longint shift;
+      pulse_plan successor;
+      int slot;
       if (trim) begin
         pulses = pulses[0:next + 3];
         pulses[$].phantom = 1;
@@ -1622,11 +1677,21 @@ package tb_streamer_pkg;
         pulses[i].req_start = -1;
         pulses[i].bins_asked = 0;
       end
+
+      // Write the rewritten entry now, as the ARM does
       pulses[next].reinit = 1;
-      for (int i = next; i <= next + 1; i++) begin
-        pulses[i].ring_write = -1;
-        vif.ring[pulses[i].ring_idx] = entry_of(pulses[i]);
+      pulses[next].ring_write = -1;
+      vif.ring[pulses[next].ring_idx] = entry_of(pulses[next]);
+
+      // Leave the entry after it to the pulse's launch, never with the ARM's own entry. The control
+      // writes it only then, and the streamer's hold after a drain ends only while it is missing.
+      successor = pulses[next + 1];
+      slot = successor.ring_idx;
+      if (vif.ring[slot].valid && vif.ring[slot].seq == 16'(successor.seq)) begin
+        fail($sformatf("pulse %0d restarted after its launch wrote the entry of pulse %0d", next, next + 1));
       end
+      successor.ring_write = pulses[next].start - RingLead;
+      if (successor.ring_write <= now) successor.ring_write = now + 1;
       req_pulse = next;
       req_bin = 0;
       rd_pulse = next;
@@ -1669,6 +1734,14 @@ package tb_streamer_pkg;
         end
       end
       $display("pulses %0d to %0d: %0d bursts written, %0d dropped or discarded", first, last, accepted, dropped);
+    endfunction
+
+    // Check that the held pulse's successor entry came at its launch, after the ARM rewrite
+    function void check_rewrite_order();
+      longint launch;
+      launch = pulses[HeldPulse + 1].ring_write;
+      $display("pulse %0d: entry rewritten at cycle %0d, launched at cycle %0d", HeldPulse, rewrite_cycle, launch);
+      if (rewrite_cycle < 0 || launch <= rewrite_cycle) fail("the held pulse's successor entry came with the ARM rewrite");
     endfunction
 
     // Targets of the re-enable runs
@@ -1719,10 +1792,12 @@ package tb_streamer_pkg;
           if (reads_open_at_drain == 0) fail("no read was open when the drain started");
         end
         "reenable_reinit": begin
+          check_rewrite_order();
           if (held.counts[REC_REINIT] != held.length) fail("the held pulse was not reinitialized");
           if (late != 0) fail("the reinitialized pulse was read");
         end
         "reenable_reinit_partial": begin
+          check_rewrite_order();
           if (held.counts[REC_REINIT] != held.length) fail("the held pulse was not reinitialized");
           if (early == 0 || early == held.bursts()) fail("the drain did not split the held pulse's reads");
           foreach (reads[k]) begin
@@ -1757,6 +1832,165 @@ package tb_streamer_pkg;
           fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, pulses[n].counts[REC_HIT], pulses[n].length));
         end
       end
+    endfunction
+
+    // Flag every read at the pre-drain area raised after the drain started. The held pulse of these
+    // runs is either read whole before the drain or reinitialized, so no pulse may read there later.
+    function void check_old_area(logic [AxiAddrWidth-13:0] base, int length);
+      longint low;
+      longint high;
+      int count;
+      low = longint'(base) << 12;
+      high = low + 16 * longint'(length);
+      foreach (reads[k]) begin
+        if (reads[k].ar_raise <= drain_start || reads[k].addr < low || reads[k].addr >= high) continue;
+        count++;
+        fail($sformatf("AR %h at the pre-drain area raised at cycle %0d, for pulse %0d burst %0d", reads[k].addr,
+                       reads[k].ar_raise, reads[k].pulse, reads[k].burst));
+      end
+      $display("pre-drain area: %0d reads after the drain", count);
+    endfunction
+
+    // Check that each pulse from first to last is read whole ahead of its own launch and that every bin
+    // is HIT. The AR checker already fails a read raised before the previous pulse's bin 0 request.
+    function void check_read_ahead(int first, int last);
+      for (int n = first; n <= last; n++) begin
+        pulse_plan p;
+        longint prev_start;
+        longint launch;
+        longint earliest;
+        longint latest;
+        int count;
+        p = pulses[n];
+        prev_start = pulses[n - 1].req_start;
+        launch = pulses[n + 1].ring_write;
+        earliest = -1;
+        latest = -1;
+        foreach (reads[k]) begin
+          if (reads[k].pulse != n) continue;
+          count++;
+          if (earliest < 0 || reads[k].ar_raise < earliest) earliest = reads[k].ar_raise;
+          if (reads[k].ar_raise > latest) latest = reads[k].ar_raise;
+          if (reads[k].ar_raise >= launch) begin
+            fail($sformatf("pulse %0d burst %0d read at cycle %0d, not ahead of its launch at cycle %0d", n,
+                           reads[k].burst, reads[k].ar_raise, launch));
+          end
+        end
+        $display("pulse %0d: %0d bursts read from cycle %0d to %0d, pulse %0d bin 0 at %0d, launch at %0d", n,
+                 count, earliest, latest, n - 1, prev_start, launch);
+        $display("pulse %0d: HIT %0d, LATE %0d, SKIPPED %0d, STALE %0d, REINIT %0d", n, p.counts[REC_HIT],
+                 p.counts[REC_LATE], p.counts[REC_SKIPPED], p.counts[REC_STALE], p.counts[REC_REINIT]);
+        if (count != p.bursts()) fail($sformatf("pulse %0d has %0d of its %0d bursts read", n, count, p.bursts()));
+        if (p.counts[REC_HIT] != p.length) begin
+          fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, p.counts[REC_HIT], p.length));
+        end
+      end
+    endfunction
+
+    // Check that the drain, the idle and the ARM rewrite of a re-enable run all happened
+    function bit drain_and_arm_seen();
+      if (drain_start < 0 || drain_end < 0 || rewrite_cycle < 0) begin
+        fail("the drain or the ARM rewrite never happened");
+        return 0;
+      end
+      if (idle_cycle < 0) fail("idle_o never rose in the drain");
+      return 1;
+    endfunction
+
+    // Targets of the run whose first launch after the ARM is refused
+    function void refused_finish();
+      pulse_plan held;
+      pulse_plan refused;
+      pulse_plan after;
+      int last;
+      int early;
+      int late;
+      int own;
+      longint first_read;
+      held = pulses[HeldPulse];
+      refused = pulses[HeldPulse + 1];
+      after = pulses[HeldPulse + 2];
+      last = pulses.size() - 2;
+      if (!drain_and_arm_seen()) return;
+      if (held.req_start < 0 || drain_end >= held.req_start) begin
+        fail("enable not set again before the held pulse's window");
+      end
+
+      // Report the held pulse's reads around the drain
+      foreach (reads[k]) begin
+        if (reads[k].pulse != HeldPulse) continue;
+        if (reads[k].ar_raise <= drain_start) early++;
+        else late++;
+      end
+      $display("pulse %0d: %0d bursts read before the drain and %0d after it", HeldPulse, early, late);
+
+      // Check that the refused pulse's successor entry comes after the ARM rewrite
+      $display("pulse %0d: entry rewritten at cycle %0d, refused launch at cycle %0d", refused.index, rewrite_cycle,
+               after.ring_write);
+      if (after.ring_write <= rewrite_cycle) fail("the refused pulse's successor entry came with the ARM rewrite");
+
+      // Report the pulse after the refused one, which the AR checker lets read only from its own bin 0
+      first_read = -1;
+      foreach (reads[k]) begin
+        if (reads[k].pulse != after.index) continue;
+        own++;
+        if (first_read < 0 || reads[k].ar_raise < first_read) first_read = reads[k].ar_raise;
+      end
+      $display("pulse %0d: bin 0 at cycle %0d, %0d bursts read from cycle %0d", after.index, after.req_start, own,
+               first_read);
+      $display("pulse %0d: HIT %0d, LATE %0d, SKIPPED %0d, STALE %0d", after.index, after.counts[REC_HIT],
+               after.counts[REC_LATE], after.counts[REC_SKIPPED], after.counts[REC_STALE]);
+
+      check_old_area(held.base, held.length);
+      for (int n = 1; n <= HeldPulse; n++) begin
+        if (pulses[n].counts[REC_HIT] != pulses[n].length) begin
+          fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, pulses[n].counts[REC_HIT], pulses[n].length));
+        end
+      end
+      check_read_ahead(HeldPulse + 3, last);
+      if (ars_raised != reads.num()) fail($sformatf("%0d ARs for %0d bursts", ars_raised, reads.num()));
+      check_written_once(HeldPulse - 1, HeldPulse);
+      check_written_once(HeldPulse + 2, last);
+    endfunction
+
+    // Targets of the run whose reinitialized held pulse is asked for before the ARM
+    function void reinit_early_finish();
+      pulse_plan held;
+      pulse_plan next;
+      int last;
+      int before_arm;
+      int after_arm;
+      held = pulses[HeldPulse];
+      next = pulses[HeldPulse + 1];
+      last = pulses.size() - 2;
+      if (!drain_and_arm_seen()) return;
+
+      // Check that the held pulse's bin 0 request falls between the drain and the ARM
+      $display("pulse %0d: launched at cycle %0d, drain %0d to %0d, bin 0 at %0d, ARM at %0d, next launch at %0d",
+               HeldPulse, next.ring_write, drain_start, drain_end, held.req_start, rewrite_cycle,
+               pulses[HeldPulse + 2].ring_write);
+      if (held.req_start < 0 || held.req_start <= drain_end) fail("the held pulse was not asked for after the drain");
+
+      // Check that the pulse after the held one is never read
+      foreach (reads[k]) begin
+        if (reads[k].pulse != next.index) continue;
+        if (reads[k].ar_raise <= rewrite_cycle) before_arm++;
+        else after_arm++;
+        fail($sformatf("pulse %0d burst %0d read at %h, cycle %0d, with its entry from before the drain", next.index,
+                       reads[k].burst, reads[k].addr, reads[k].ar_raise));
+      end
+      $display("pulse %0d: %0d bursts read before the ARM rewrite and %0d after it", next.index, before_arm,
+               after_arm);
+
+      check_old_area(held.base, held.length);
+      for (int n = 1; n < HeldPulse; n++) begin
+        if (pulses[n].counts[REC_HIT] != pulses[n].length) begin
+          fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, pulses[n].counts[REC_HIT], pulses[n].length));
+        end
+      end
+      check_read_ahead(HeldPulse + 2, last);
+      if (ars_raised != reads.num()) fail($sformatf("%0d ARs for %0d bursts", ars_raised, reads.num()));
+      check_written_once(HeldPulse - 1, last);
     endfunction
 
     // End-of-test checks and the per-test targets
@@ -1818,6 +2052,8 @@ package tb_streamer_pkg;
           if (!restarted) fail("the block was never restarted");
           if (pulses[$-1].counts[REC_HIT] != pulses[$-1].length) fail("no recovery after the reset");
         end
+        "reenable_refused": refused_finish();
+        "reenable_reinit_early": reinit_early_finish();
         default: if (test.len() > 8 && test.substr(0, 8) == "reenable_") reenable_finish();
       endcase
 
