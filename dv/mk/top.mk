@@ -32,6 +32,11 @@ $(call test_run,top_reenable,top,+seed=111 +test=reenable +win_length=256 +max_c
 $(call test_run,top_reenable_long,top,+seed=112 +test=reenable +win_length=2048 +max_cycles=200000)
 $(call test_run,top_reenable_chirp,top,+seed=113 +test=reenable_chirp +win_length=2048 +max_cycles=250000)
 
+# The same with T0 so close behind the drained pulse that the capture refuses the new run's first launch, at
+# 2,048 bins, in gate mode at 12 us and, through the look-ahead and hop margin, in chirp mode at 16 us
+$(call test_run,top_reenable_refused,top,+seed=114 +test=reenable_refused +max_cycles=200000)
+$(call test_run,top_reenable_refused_chirp,top,+seed=115 +test=reenable_refused_chirp +max_cycles=250000)
+
 # Servo lock through the closed-loop plant at 1 ms with traces flowing, from both ends of the offset range,
 # and the time error over the 20 intervals after lock (about 1.7e7 cycles each, the longest runs of make test)
 $(call test_run,top_servo_lock_max,top,+seed=61 +test=servo_lock +offset=max +window=20 +ref_interval=1000000 \
