@@ -62,16 +62,28 @@ package jd_tb_pkg;
     return result;
   endfunction
 
-  // Place a running count against multiples 8 to 16
+  // Place a running count against a window of one addend and eighths of the next
   function automatic place_t place_count(span_t value, logic carry, window_t window);
     logic near;
     near = value.ns[31:PlaceNsBits] == '0;
     return place(near, place_scaled(value, carry), window);
   endfunction
 
+  // Place a running count between two bounds only, for a countdown without bins
+  function automatic place_t place_count_range(span_t value, logic carry, mult_t low, mult_t high);
+    logic near;
+    logic [PlaceWidth-1:0] scaled;
+    place_t result;
+    near = value.ns[31:PlaceNsBits] == '0;
+    scaled = place_scaled(value, carry);
+    result.in_range = near && (mult_t'(scaled) >= low) && (mult_t'(scaled) < high);
+    result.bin = '0;
+    return result;
+  endfunction
+
   // Place a value that is loaded in the next cycle, one addend ahead
-  // Multiple 8+j is multiple j plus one addend, so adding multiple 8 to the value places it against
-  // multiples 0 to 8 exactly, given multiples 8 to 16.
+  // Every bound less the first is a whole number of eighths of the addend, so adding the first bound
+  // to the value places it against 0 to 8 eighths exactly.
   function automatic place_t place_load(span_t value, window_t window);
     logic near;
     logic [PlaceWidth-1:0] scaled;

@@ -74,10 +74,11 @@ module jd_time_base (
   tai_t time_value;
   logic time_top;
 
-  multiples_t multiples;
-  window_t upper_multiples;
+  window_t pps_window;
   mult_t ser_lead;
   span_t tick_q;
+  span_t phase_tick_q;
+  mult_t phase_pair_q;
   logic [NsWidth-1:0] x_interval_q;
   logic [NsWidth-1:0] phase_interval_q;
   logic [NsWidth-1:0] phase_interval_less_q;
@@ -293,12 +294,16 @@ module jd_time_base (
   end
 
   // Form the countdown operands, each with the interval it was loaded for
+  // The phase countdown runs one cycle ahead of the time, so it takes each addend one cycle before
+  // the counter does. Its count then stays exact when the addend changes.
   assign interval_ok = (interval_q >= NsWidth'(RefIntervalMin))
                        && (interval_q <= NsWidth'(NsPerSecond));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tick_q <= '0;
+      phase_tick_q <= '0;
+      phase_pair_q <= '0;
       x_interval_q <= '0;
       phase_interval_q <= '0;
       phase_interval_less_q <= '0;
@@ -308,10 +313,12 @@ module jd_time_base (
       phase_on_q <= 1'b0;
     end else begin
       tick_q <= span_neg_addend(addend2_q);
+      phase_tick_q <= span_neg_addend(addend1_q);
+      phase_pair_q <= mult_t'(addend1_q) + mult_t'(tb_regs_i.addend);
       x_event_q.frac <= span_neg_addend(addend2_q).frac;
       x_event_q.ns <= $signed({2'd0, x_interval_q}) + span_neg_addend(addend2_q).ns;
-      phase_event_q.frac <= span_neg_addend(addend2_q).frac;
-      phase_event_q.ns <= $signed({2'd0, phase_interval_q}) + span_neg_addend(addend2_q).ns;
+      phase_event_q.frac <= span_neg_addend(addend1_q).frac;
+      phase_event_q.ns <= $signed({2'd0, phase_interval_q}) + span_neg_addend(addend1_q).ns;
       if (x_load) begin
         x_interval_q <= interval_q;
         pps_on_q <= interval_ok;
@@ -324,21 +331,20 @@ module jd_time_base (
     end
   end
 
-  jd_tb_multiples #(
-      .First(PlaceFirst)
-  ) u_multiples (
+  // Judge each PPS count against this cycle's addend and eighths of the next one, which are the
+  // two steps that the count and the time take from here
+  jd_tb_window u_window (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .addend_i(addend3_q),
-      .multiples_o(multiples)
+      .addend_i(addend1_q),
+      .addend_next_i(tb_regs_i.addend),
+      .window_o(pps_window)
   );
-
-  assign upper_multiples = multiples[2*PlaceFirst:PlaceFirst];
 
   // Place each loaded value with one shared set of comparators
   // The two preloads fall in different cycles, and each value stays until its load.
   assign load_value = phase_preload ? phase_value : x_value;
-  assign load_place = place_load(load_value, upper_multiples);
+  assign load_place = place_load(load_value, pps_window);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,10 +363,11 @@ module jd_time_base (
   // Place each running count one cycle ahead
   assign x_count.ns = x_value_ns;
   assign x_count.frac = x_frac;
-  assign x_next_place = place_count(x_count, x_carry, upper_multiples);
+  assign x_next_place = place_count(x_count, x_carry, pps_window);
   assign phase_count.ns = phase_ns;
   assign phase_count.frac = phase_frac;
-  assign phase_next_place = place_count(phase_count, phase_carry, upper_multiples);
+  assign phase_next_place = place_count_range(phase_count, phase_carry, mult_t'(addend2_q) << 3,
+                                              phase_pair_q << 3);
 
   // Count down to the next PPS edge, two cycles ahead of the port
   jd_tb_countdown u_pps_countdown (
@@ -400,7 +407,7 @@ module jd_time_base (
   jd_tb_countdown u_phase_countdown (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .tick_i(tick_q),
+      .tick_i(phase_tick_q),
       .event_i(phase_event_q),
       .alt_valid_i(1'b0),
       .alt_fresh_i(1'b0),
@@ -457,8 +464,7 @@ module jd_time_base (
     frac_ahead[31:0],
     phase_hit,
     x_unused,
-    phase_unused,
-    multiples[PlaceFirst-1:0]
+    phase_unused
   };
 
   assign time_o = time_q;

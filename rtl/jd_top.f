@@ -45,6 +45,7 @@ rtl/jd_gauge_filter.sv
 rtl/jd_trace_packer.sv
 rtl/jd_tb_pkg.sv
 rtl/jd_tb_multiples.sv
+rtl/jd_tb_window.sv
 rtl/jd_tb_scale.sv
 rtl/jd_tb_countdown.sv
 rtl/jd_tb_pulse_word.sv

@@ -54,13 +54,19 @@ Countdowns
 
 ``jd_tb_countdown`` is shared by the PPS, the reference phase and the scheduler. It holds a signed 32-bit nanosecond count, a fraction and a pending carry from the fraction into the nanoseconds, so each cycle is one 32-bit fraction add and one 32-bit add with a carry-in. The operand is minus the addend in a normal cycle, the interval minus the addend in the cycle of an event or while the count is negative, and a replacement operand for a step in the scheduler.
 
-The event decision is made one cycle ahead. Eight times the count is compared with the addend multiples 8A to 16A, which tells whether the next count lands in [0, A) and in which eighth of A it lands. That eighth is the serializer bin. The compare is 43 bits wide (eight integer nanoseconds, the fraction and three bits for the eighths), and the count first passes a check that its upper bits are zero, so a large count never reaches the comparators. The placement functions are in ``jd_tb_pkg``, and the comparators sit in the unit that owns the countdown, which passes their verdict to ``jd_tb_countdown`` as ``next_place_i``. The multiples of the addend come from ``jd_tb_multiples`` in two registered stages and change only with ADDEND. Its ``First`` parameter leaves out the multiples below it, and both units set it to 8.
+The event decision is made one cycle ahead. Eight times the count is compared with nine bounds, which tells whether the next count lands in [0, A) and in which eighth of A it lands. That eighth is the serializer bin. The compare is 43 bits wide (eight integer nanoseconds, the fraction and three bits for the eighths), and the count first passes a check that its upper bits are zero, so a large count never reaches the comparators. The placement functions are in ``jd_tb_pkg``, and the comparators sit in the unit that owns the countdown, which passes their verdict to ``jd_tb_countdown`` as ``next_place_i``. The scheduler compares with the addend multiples 8A to 16A from ``jd_tb_multiples``, which has two registered stages and changes only with ADDEND. Its ``First`` parameter leaves out the multiples below it. The scheduler sets it to 8, and the servo front end keeps all 17.
 
-A load sets the count to a value and the decision register to that value's own placement. The loaded value lands in the first cycle, so it must be compared with the multiples 0 to 8A. Because (j + 8)A = jA + 8A exactly, the unit adds 8A to eight times the value and compares the sum with 8A to 16A instead, which gives the same verdict bit for bit and needs no multiples below 8A. This is what lets the time base switch the PPS and phase countdowns to the new time exactly at the first word that the new time affects.
+The time base must stay exact while ADDEND changes under a running count, so its bounds follow the addend cycle by cycle. Let A(x) be the addend on ``tb_regs_i`` in cycle x. The counter takes T(t+1) = T(t) + A(t-3), and the PPS count steps by the same -A(t-3). A hit in cycle t+1 must mean that count(t+1) lies in [0, A(t-2)), because A(t-2) is the step from t+1 to t+2 and the event operand in t+1 is REF_INTERVAL - A(t-2). Its bin is the eighth of A(t-2) in which the count lies. The PPS count of cycle t is therefore compared with A(t-3) + k·A(t-2)/8 for k = 0 to 8. ``jd_tb_window`` forms these bounds in two registered stages from ``addend1_q`` and ``tb_regs_i.addend``. For each k the first stage registers A(t-3) plus the part of k·A(t-2)/8 for bits 2 and 3 of k, and apart from it the part for bits 0 and 1, and the second stage adds the two.
+
+The phase countdown runs one cycle ahead of the time and holds count(t) = B - T(t+1) for the next boundary B, so its tick in cycle t is -A(t-2). It takes this tick and its event operand from ``addend1_q``, one register earlier than the PPS countdown. It needs no bin, so ``place_count_range`` compares its count with two bounds only, A(t-2) and A(t-2) + A(t-1). The upper bound is registered as ``phase_pair_q`` from ``addend1_q`` and ``tb_regs_i.addend``. The phase is formed as R - count with a single 30-bit add, with R - 1 held in a register for the one case that needs it, so the registered phase output matches ``time_o`` in every cycle, also while the addend changes.
+
+After an ADDEND write the PPS count keeps the lead of the old addend until the cycle J of the resynchronization that the write starts, while the time runs on the new addend. Because each decision uses the addends of its own cycles, every boundary is still marked once before J, and the edges move by (16 + SER_LATENCY)·(A - A_o)/8 as the interface specification gives. The load at J brings the new lead.
+
+A load sets the count to a value and the decision register to that value's own placement. The loaded value lands in the first cycle, so it must be placed in [0, A) and not one addend later. The unit adds the first bound to the value and compares the sum with the same nine bounds. The bounds less the first are the eighths of A(t-2), so this gives the verdict against 0 to A(t-2) bit for bit. This is what lets the time base switch the PPS and phase countdowns to the new time exactly at the first word that the new time affects. The addend is constant from r - 3 to J - 1 of every sequence that reaches its loads, so the bounds of the preload cycle are those of the loaded count's first step.
 
 A load happens once per step or arm, so its placement does not get comparators of its own. The time base places the PPS load in cycle r + 60 and the phase load in r + 61 with one shared set of nine comparators, and holds each verdict in a 4-bit register until its load in the next cycle. The step sequence keeps both values stable from r + 44 to the loads, and assertions check that the two placements never meet and that each value is unchanged at its load.
 
-The PPS countdown runs two cycles ahead of the port and includes SER_LATENCY bins, so its event cycle is two cycles before the word and the pulse generator and the port register fill those two cycles. The phase countdown runs one cycle ahead, so the registered phase output matches ``time_o`` in every cycle. Its phase is formed as R - count with a single 30-bit add, with R - 1 held in a register for the one case that needs it. The interval register changes one cycle before the phase port does, so the range assertion on the port compares with the interval of the cycle before.
+The PPS countdown runs two cycles ahead of the port and includes SER_LATENCY bins, so its event cycle is two cycles before the word and the pulse generator and the port register fill those two cycles. Each event operand takes its interval from a register loaded with its count. The interval register changes one cycle before the phase port does, so the range assertion on the port compares with the interval of the cycle before.
 
 ``jd_tb_pulse_word`` turns an event and its bin into the high bins of the serializer words. At short intervals a long PPS can still be high when the next edge comes. The generator then keeps the old pulse only up to two bins before the new edge. For an edge in bin 0 the bin to clear is bin 7 of the previous word, which has already left the generator, so the time base clears it in the port register.
 
@@ -114,6 +120,8 @@ Path                                         Bits   Note
 Time counter carry look-ahead                34     Register to register, in parallel with the fraction add
 Countdown placement compare                  43     Nine compares in parallel, upper bits gated by a zero check
 Addend multiples                             45     Changes only with ADDEND
+PPS placement bounds                         45     Two stages, the first from ``tb_regs_i``
+Phase placement upper bound                  45     One add from ``tb_regs_i`` into a register
 Lead multiplier accumulator                  45     Changes only with ADDEND and the latencies
 Lead round-up in the step sequence           45     Once per step or resynchronization
 Load placement, value plus 8A                43     Once per step, resynchronization or arm

@@ -78,7 +78,7 @@ A change of REF_INTERVAL, SER_LATENCY or ADDEND starts a resynchronization of th
 Reference phase
 ~~~~~~~~~~~~~~~
 
-``ref_phase_ns_o`` and ``ref_phase_frac_o`` in cycle c hold T(c) modulo REF_INTERVAL, where the seconds count as multiples of 10^9 ns. REF_INTERVAL must divide 10^9 and be at least 1,000 ns. With any other value the phase and the PPS are undefined.
+``ref_phase_ns_o`` and ``ref_phase_frac_o`` in cycle c hold T(c) modulo REF_INTERVAL, where the seconds count as multiples of 10^9 ns. This holds in the cycles after an ADDEND write as well. REF_INTERVAL must divide 10^9 and be at least 1,000 ns. With any other value the phase and the PPS are undefined.
 
 Output PPS
 ~~~~~~~~~~
@@ -91,7 +91,13 @@ The output PPS marks every reference boundary, that is, every time B whose nanos
 
 where e is below 2^-32 ns and comes from rounding the lead up to the fraction's resolution. The edge leaves the external serializer's pin at most one bin before B and never after it. The output stays high for PPS_WIDTH bins from the edge, across word boundaries, and is low otherwise. Each pulse takes its width when its edge is placed, so a PPS_WIDTH write taken in access cycle a sets the width of every edge whose word is on ``pps_out_ser_o`` in cycle a + 3 or later, and a pulse that has already started keeps its width. With PPS_WIDTH 0 no edge is placed, and a pulse of an earlier, wider setting that is still high at the next boundary runs on to its full width. The bin before every edge is low, so a pulse that would reach the next edge ends one bin before it. This happens at short intervals, for example with the reset PPS_WIDTH of 4,267 bins and a REF_INTERVAL of 1,000 ns, whose edges are 4,266 or 4,267 bins apart at the product addend. A boundary that a forward step jumps over is not marked, and a boundary that a backward step passes again is marked again.
 
-The rule above holds while the PPS and the time use one addend. After an ADDEND write taken in access cycle a, the PPS keeps the lead of the old addend A_o until cycle J of the resynchronization that the write starts, while the time already advances by the new addend A. An edge whose word is on ``pps_out_ser_o`` in a cycle from a + 9 to J - 1 is therefore placed by the rule above as if its boundary were B + (16 + SER_LATENCY)·(A - A_o)/8. It leaves the pin late by that amount when the addend increases and early when it decreases, for example 52 ns late for a change from 2.875 to 4.875 ns with SER_LATENCY at 192. Edges in cycles a + 5 to a + 8 are free, and a boundary whose edge falls there can be marked twice or not at all. From cycle J the rule above holds with the new addend. Because a boundary is marked before J with the old lead and from J with the new one, a boundary whose edge falls near J can also be marked twice after a decrease of the addend, or not at all after an increase.
+The rule above holds while the PPS and the time use one addend. After an ADDEND write taken in access cycle a, the PPS keeps the lead of the old addend A_o until cycle J of the resynchronization that the write starts, while the time already advances by the new addend A. Until J, the rising edge of boundary B is placed in bin j of the word on ``pps_out_ser_o`` in cycle c such that
+
+.. code-block:: none
+
+   T(c - 2) + (16 + SER_LATENCY)·A_o/8 + j·A_c/8  <=  B - e  <  T(c - 2) + (16 + SER_LATENCY)·A_o/8 + (j + 1)·A_c/8
+
+where A_c = T(c - 1) - T(c - 2). With one addend this is the rule above. For words up to cycle a + 4 it is the rule above with A_o, and from cycle a + 6 on it is the rule above as if the boundary were B + (16 + SER_LATENCY)·(A - A_o)/8, so the edge leaves the pin late by that amount when the addend increases and early when it decreases, for example 52 ns late for a change from 2.875 to 4.875 ns with SER_LATENCY at 192. The word in cycle a + 5 follows the rule above with A_o as if the boundary were B + A - A_o. Every boundary whose edge falls before J is marked once. From cycle J the rule above holds with the new addend. Because a boundary is marked before J with the old lead and from J with the new one, a boundary whose edge falls near J can be marked twice after a decrease of the addend, or not at all after an increase. An edge in bin 7 of the word in cycle J - 1 is cleared when the word in cycle J has an edge in bin 0, because the bin before every edge is low. After a decrease such an edge can belong to the boundary that cycle J marks again, which is then marked once, in cycle J.
 
 Pulse scheduler
 ---------------
