@@ -33,3 +33,8 @@ $(call test_run,arm_held_step,timing,+test=arm_held_step +seed=24)
 # Chirp mode: a re-ARM places a window in the last slot of the hop after the previous window, where it
 # is refused, and in the first slot after the hop, where it is accepted. Gate mode accepts the first spacing.
 $(call test_run,chirp_guard,timing,+test=chirp_guard +seed=25)
+# ADDEND writes while the time passes a boundary and while a PPS edge is due, then many writes at random
+# phases of the interval, each checked cycle by cycle against the counting and PPS placement rules
+$(call test_run,addend_write_phase,timing,+test=addend_write_phase +seed=26)
+$(call test_run,addend_write_edge,timing,+test=addend_write_edge +seed=27)
+$(call test_run,addend_write_toggle,timing,+test=addend_write_toggle +seed=28)

@@ -1225,6 +1225,9 @@ task automatic run_test(string name);
     "chirp_gate": test_chirp_gate();
     "arm_held_step": test_arm_held_step();
     "chirp_guard": test_chirp_guard();
+    "addend_write_phase": test_addend_write_phase();
+    "addend_write_edge": test_addend_write_edge();
+    "addend_write_toggle": test_addend_write_toggle();
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       errors++;

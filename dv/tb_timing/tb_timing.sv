@@ -489,6 +489,7 @@ module tb_timing;
   `include "jd_timing_lead_tests.svh"
   `include "jd_timing_tests.svh"
   `include "jd_timing_servo_tests.svh"
+  `include "jd_timing_addend_tests.svh"
 
   initial begin
     int seed;
@@ -509,6 +510,7 @@ module tb_timing;
     auto_last_position = -1;
     auto_interval_ns = 0;
     auto_phase_seen = 0;
+    addend_trace = 0;
     nonzero_input = 0;
     zero_records = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "launch_grid";
