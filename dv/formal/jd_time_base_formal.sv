@@ -16,18 +16,28 @@ module jd_time_base_formal (
 
   // Check a property: assert it, or assume it once another task has proved it, or leave it
   // out where a task only shows that a case is reached
+  // The placement tasks leave the time's own properties to the other tasks. They still assert the
+  // sequence invariants marked JD_TBF_HOLD, which their load placement needs.
 `ifdef REACH
   `define JD_TBF_CHECK(expr)
   `define JD_TBF_EXACT(expr)
+  `define JD_TBF_HOLD(expr)
+`elsif PLACE
+  `define JD_TBF_CHECK(expr)
+  `define JD_TBF_EXACT(expr)
+  `define JD_TBF_HOLD(expr) assert (expr)
 `elsif EXACT
   `define JD_TBF_CHECK(expr) assume (expr)
   `define JD_TBF_EXACT(expr) assert (expr)
+  `define JD_TBF_HOLD(expr) assume (expr)
 `elsif INDUCTION
   `define JD_TBF_CHECK(expr) assert (expr)
   `define JD_TBF_EXACT(expr)
+  `define JD_TBF_HOLD(expr) assert (expr)
 `else
   `define JD_TBF_CHECK(expr) assert (expr)
   `define JD_TBF_EXACT(expr) assert (expr)
+  `define JD_TBF_HOLD(expr) assert (expr)
 `endif
 
   // Registers that an APB write can address
@@ -44,6 +54,11 @@ module jd_time_base_formal (
   function automatic logic frac_choice(logic [FracWidth-1:0] frac);
     return frac == 32'h0000_0000 || frac == 32'h0000_0001 || frac == 32'hE000_0000
            || frac == 32'hFFFF_FFFF;
+  endfunction
+
+  // Accept a microsecond, a millisecond and a second as the reference interval
+  function automatic logic interval_choice(logic [NsWidth-1:0] interval);
+    return interval == 30'd1_000 || interval == 30'd1_000_000 || interval == 30'd1_000_000_000;
   endfunction
 
   // Hold reset for the first two cycles
@@ -242,6 +257,15 @@ module jd_time_base_formal (
       end
 `endif
 
+`ifdef PLACE_INTERVAL_HIT
+      // Not a control rule: take REF_INTERVAL from three divisors of 10^9, so that a counterexample
+      // lies within the specification
+      n_interval_set : assume (interval_choice(tb_regs_q.ref_interval));
+      if (setup_i && target_i == TargetRefInterval) begin
+        n_interval_write_set : assume (interval_choice(regs_i.ref_interval));
+      end
+`endif
+
       // Time steps: do not write STEP_SEC, STEP_NS or STEP_FRAC while STATUS.STEP_BUSY is 1
       if (setup_i && target_i == TargetStepFields) r_step_registers_held : assume (!status_busy);
 
@@ -342,20 +366,20 @@ module jd_time_base_formal (
       `JD_TBF_CHECK(u_dut.frac_pair_q == {1'b0, u_dut.addend2_q.frac} + {1'b0, u_dut.addend3_q.frac});
 
       // The addend delay registers follow the register, and a sequence runs on one addend
-      `JD_TBF_CHECK(u_dut.addend1_q == addend_past_q[0]);
-      `JD_TBF_CHECK(u_dut.addend2_q == addend_past_q[1]);
-      `JD_TBF_CHECK(u_dut.addend3_q == addend_past_q[2]);
-      if (sequence_count != '0) `JD_TBF_CHECK(u_dut.addend_snap_q == u_dut.u_step.addend_q);
+      `JD_TBF_HOLD(u_dut.addend1_q == addend_past_q[0]);
+      `JD_TBF_HOLD(u_dut.addend2_q == addend_past_q[1]);
+      `JD_TBF_HOLD(u_dut.addend3_q == addend_past_q[2]);
+      if (sequence_count != '0) `JD_TBF_HOLD(u_dut.addend_snap_q == u_dut.u_step.addend_q);
       if (sequence_count > 6'd2) begin
-        `JD_TBF_CHECK(u_dut.addend3_q == u_dut.u_step.addend_q);
-        `JD_TBF_CHECK(u_dut.addend2_q == u_dut.u_step.addend_q);
-        `JD_TBF_CHECK(u_dut.addend1_q == u_dut.u_step.addend_q);
-        `JD_TBF_CHECK(tb_regs_q.addend == u_dut.u_step.addend_q);
+        `JD_TBF_HOLD(u_dut.addend3_q == u_dut.u_step.addend_q);
+        `JD_TBF_HOLD(u_dut.addend2_q == u_dut.u_step.addend_q);
+        `JD_TBF_HOLD(u_dut.addend1_q == u_dut.u_step.addend_q);
+        `JD_TBF_HOLD(tb_regs_q.addend == u_dut.u_step.addend_q);
       end
 
       // No addend write lands after the second cycle of a sequence or while it waits to restart
-      if (sequence_count >= 6'd2 || u_dut.retry_q) `JD_TBF_CHECK(!addend_landing);
-      if (u_dut.retry_q) `JD_TBF_CHECK(sequence_count == '0);
+      if (sequence_count >= 6'd2 || u_dut.retry_q) `JD_TBF_HOLD(!addend_landing);
+      if (u_dut.retry_q) `JD_TBF_HOLD(sequence_count == '0);
 
       // The time has advanced by one addend per cycle since the snapshot
       if (sequence_count != '0) begin
@@ -438,7 +462,290 @@ module jd_time_base_formal (
     end
   end
 
+`ifdef PLACE
+  // Flat countdown values in 2^-32 ns, wide enough for eight times a count
+  typedef logic signed [67:0] wide_t;
+
+  localparam jd_tb_pkg::mult_t MultOne = 1;
+
+  function automatic wide_t count_flat(logic signed [31:0] ns, logic carry, logic [31:0] frac);
+    return (wide_t'(ns) <<< 32) + (wide_t'(carry) <<< 32) + wide_t'({1'b0, frac});
+  endfunction
+
+  function automatic wide_t addend_wide(addend_t addend);
+    return wide_t'({1'b0, addend});
+  endfunction
+
+  function automatic wide_t interval_wide(logic [NsWidth-1:0] interval);
+    return wide_t'(interval) <<< 32;
+  endfunction
+
+  function automatic logic interval_in_range(logic [NsWidth-1:0] interval);
+    return interval >= NsWidth'(jd_tb_pkg::RefIntervalMin) && interval <= NsWidth'(NsPerSecond);
+  endfunction
+
+  // Multiply an addend by a bin number with shifts only
+  function automatic wide_t bin_times(logic [2:0] bin, wide_t addend);
+    return (bin[0] ? addend : '0) + (bin[1] ? addend <<< 1 : '0) + (bin[2] ? addend <<< 2 : '0);
+  endfunction
+
+  wide_t pps_left;
+  wide_t pps_step;
+  wide_t pps_bin_start;
+  wide_t pps_event_interval;
+  wide_t phase_left;
+  wide_t phase_step;
+  wide_t phase_event_interval;
+
+  assign pps_left = count_flat(u_dut.u_pps_countdown.count_q.ns, u_dut.u_pps_countdown.carry_q,
+                               u_dut.u_pps_countdown.count_q.frac);
+  assign pps_step = addend_wide(u_dut.addend3_q);
+  assign pps_bin_start = bin_times(u_dut.u_pps_countdown.bin_q, pps_step);
+  assign phase_left = count_flat(u_dut.u_phase_countdown.count_q.ns,
+                                 u_dut.u_phase_countdown.carry_q,
+                                 u_dut.u_phase_countdown.count_q.frac);
+  assign phase_step = addend_wide(u_dut.addend2_q);
+
+  // Recover the interval in each event operand by adding back the addend that it takes off
+  assign pps_event_interval = count_flat(u_dut.x_event_q.ns, 1'b0, u_dut.x_event_q.frac)
+                              + pps_step;
+  assign phase_event_interval = count_flat(u_dut.phase_event_q.ns, 1'b0, u_dut.phase_event_q.frac)
+                                + phase_step;
+
+  // Keep both countdowns, the phase port, their enables and the counter's addend of last cycle
+  logic pps_on_past_q;
+  logic pps_load_past_q;
+  logic pps_hit_past_q;
+  wide_t pps_left_past_q;
+  logic [NsWidth-1:0] pps_interval_past_q;
+  wide_t pps_expect;
+  logic [1:0] phase_on_past_q;
+  logic phase_load_past_q;
+  logic time_load_past_q;
+  logic [NsWidth-1:0] interval_past_q;
+  logic [NsWidth+FracWidth-1:0] phase_past_q;
+  addend_t addend_used_past_q;
+  logic [NsWidth+FracWidth:0] phase_sum;
+  logic [NsWidth+FracWidth:0] phase_wrap;
+  logic [NsWidth+FracWidth:0] phase_expect;
+
+  // Keep the interval of each PPS load and of the load before it
+  logic [NsWidth-1:0] pps_interval_q;
+  logic [NsWidth-1:0] pps_interval_old_q;
+  logic [NsWidth-1:0] phase_interval_old_q;
+
+  // Mark a count whose load hit at once under a new interval, until the next load
+  // The RTL adds the interval of the load before to such a count. The placement tasks leave these
+  // counts out, and time_base_interval_hit shows the fault.
+  logic pps_stale_q;
+  logic phase_stale_q;
+  logic phase_stale_past_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      pps_on_past_q <= 1'b0;
+      phase_on_past_q <= '0;
+      pps_interval_q <= '0;
+      pps_interval_old_q <= '0;
+      phase_interval_old_q <= '0;
+      pps_stale_q <= 1'b0;
+      phase_stale_q <= 1'b0;
+    end else begin
+      pps_on_past_q <= u_dut.pps_on_q;
+      phase_on_past_q <= {phase_on_past_q[0], u_dut.phase_on_q};
+      if (u_dut.x_load) begin
+        pps_interval_q <= u_dut.interval_q;
+        pps_interval_old_q <= pps_interval_q;
+      end
+      if (u_dut.phase_load) phase_interval_old_q <= u_dut.phase_interval_q;
+      if (u_dut.x_load) begin
+        pps_stale_q <= 1'b0;
+      end else if (pps_load_past_q && u_dut.u_pps_countdown.hit_q
+                   && pps_interval_q != pps_interval_old_q) begin
+        pps_stale_q <= 1'b1;
+      end
+      if (u_dut.phase_load) begin
+        phase_stale_q <= 1'b0;
+      end else if (phase_load_past_q && u_dut.u_phase_countdown.hit_q
+                   && u_dut.phase_interval_q != phase_interval_old_q) begin
+        phase_stale_q <= 1'b1;
+      end
+    end
+    pps_load_past_q <= u_dut.x_load;
+    pps_hit_past_q <= u_dut.u_pps_countdown.hit_q;
+    pps_left_past_q <= pps_left;
+    pps_interval_past_q <= pps_interval_q;
+    phase_load_past_q <= u_dut.phase_load;
+    phase_stale_past_q <= phase_stale_q;
+    time_load_past_q <= u_dut.time_load;
+    interval_past_q <= u_dut.phase_interval_q;
+    phase_past_q <= {ref_phase_ns, ref_phase_frac};
+    addend_used_past_q <= u_dut.addend3_q;
+  end
+
+  // Advance the last PPS count by minus the counter's increment, and by the interval after a hit
+  assign pps_expect = pps_left_past_q - addend_wide(addend_used_past_q)
+                      + (pps_hit_past_q ? interval_wide(pps_interval_past_q) : '0);
+
+  // Advance the last phase by the counter's increment, modulo the interval
+  assign phase_sum = {1'b0, phase_past_q} + (NsWidth + FracWidth + 1)'(addend_used_past_q);
+  assign phase_wrap = {1'b0, interval_past_q, FracWidth'(0)};
+  assign phase_expect = (phase_sum >= phase_wrap) ? phase_sum - phase_wrap : phase_sum;
+
+  always_comb begin
+    if (rst_n) begin
+`ifndef PLACE_INTERVAL_HIT
+      // A PPS hit lies within the increment that follows it, in the bin that it names
+      if (u_dut.u_pps_countdown.hit_q) begin
+        p_pps_hit_range : assert (pps_left >= 0 && pps_left < pps_step);
+        p_pps_hit_bin : assert ((pps_left <<< 3) >= pps_bin_start
+                                && (pps_left <<< 3) < pps_bin_start + pps_step);
+      end
+`endif
+
+      // The bounded tasks check one property each, because the range of a loaded count rests on
+      // the sequence invariants that only the induction asserts
+`ifndef PLACE_HIT
+`ifndef PLACE_INTERVAL_HIT
+      // A running PPS count stays within its interval, so it never skips a boundary
+      if (u_dut.pps_on_q && !u_dut.u_pps_countdown.hit_q && !pps_stale_q) begin
+        p_pps_left_range : assert (pps_left >= pps_step
+                                   && pps_left < interval_wide(pps_interval_q));
+      end
+
+      // Between loads the PPS count follows the time
+      if (pps_on_past_q && !pps_load_past_q && !pps_stale_q) begin
+        p_pps_follows : assert (pps_left == pps_expect);
+      end
+
+      // The phase countdown stays within one interval and hits within one increment
+      if (u_dut.phase_on_q) begin
+        p_phase_interval : assert (interval_in_range(u_dut.phase_interval_q)
+                                   && u_dut.phase_interval_less_q == u_dut.phase_interval_q - 1'b1);
+      end
+      if (u_dut.phase_on_q && !phase_stale_q) begin
+        if (u_dut.u_phase_countdown.hit_q) begin
+          p_phase_hit_range : assert (phase_left >= 0 && phase_left < phase_step);
+        end else begin
+          p_phase_left_range : assert (phase_left >= phase_step
+                                       && phase_left < interval_wide(u_dut.phase_interval_q));
+        end
+      end
+
+      // The phase port stays below the interval and follows the time between loads
+      if (phase_on_past_q[0] && !phase_stale_past_q) begin
+        p_phase_range : assert (ref_phase_ns < interval_past_q);
+      end
+      if (phase_on_past_q == 2'b11 && !time_load_past_q && !phase_stale_q
+          && !phase_stale_past_q) begin
+        p_phase_follows : assert ({ref_phase_ns, ref_phase_frac}
+                                  == phase_expect[NsWidth+FracWidth-1:0]);
+      end
+
+`ifdef INDUCTION
+      // The event operands carry the interval of the running counts, except next to the loads
+      if (u_dut.pps_on_q) p_pps_interval : assert (interval_in_range(pps_interval_q));
+      if (!pps_load_past_q) begin
+        p_pps_event : assert (pps_event_interval == interval_wide(pps_interval_q));
+      end
+      if (u_dut.phase_on_q && sequence_count != 6'd62 && sequence_count != 6'd63) begin
+        p_phase_event : assert (phase_event_interval == interval_wide(u_dut.phase_interval_q));
+      end
+      if (sequence_count == 6'd63) begin
+        p_pps_event_loaded : assert (pps_event_interval == interval_wide(u_dut.interval_q));
+      end
+
+      // The delayed addends stay below 8 ns
+      for (int i = 0; i < 4; i++) assert (addend_past_q[i].ns < 4'd8);
+
+      // The lead multiplier keeps its partial product below the largest lead
+      p_scale_count : assert (u_dut.u_ser_lead.count_q <= 4'd9);
+      if (u_dut.u_ser_lead.count_q <= 4'd8) begin
+        p_scale_accum : assert (u_dut.u_ser_lead.accum_q
+                                < (MultOne << (35 + u_dut.u_ser_lead.count_q)));
+        p_scale_factor : assert (u_dut.u_ser_lead.multiplier_q
+                                 < (9'd1 << (4'd8 - u_dut.u_ser_lead.count_q)));
+      end else begin
+        p_scale_accum_end : assert (u_dut.u_ser_lead.accum_q < (MultOne << 43));
+        p_scale_factor_end : assert (u_dut.u_ser_lead.multiplier_q == '0);
+      end
+      p_scale_base : assert (u_dut.u_ser_lead.multiplicand_q
+                             < (MultOne << (35 + u_dut.u_ser_lead.count_q)));
+      p_scale_product : assert (u_dut.u_ser_lead.product_o < (MultOne << 43));
+
+      // A sequence divides by the interval that it captured, and keeps every remainder in range
+      if (sequence_count != '0) begin
+        p_step_interval : assert (u_dut.u_step.interval_q == u_dut.interval_q);
+      end
+      if (sequence_count != '0 && u_dut.interval_ok) begin
+        if (sequence_count > 6'd8 && sequence_count <= 6'd38) begin
+          p_divisor : assert (u_dut.u_step.divisor_q
+                              == (59'(u_dut.interval_q) << (6'd38 - sequence_count)));
+          p_remainder_step : assert ({1'b0, u_dut.u_step.remainder_q}
+                                     < {u_dut.u_step.divisor_q, 1'b0});
+        end
+        if (sequence_count >= 6'd39) begin
+          p_remainder : assert (u_dut.u_step.remainder_q < u_dut.interval_q);
+        end
+        if (sequence_count >= 6'd40) p_lead : assert (u_dut.u_step.lead_q.ns <= 32'sd256);
+        if (sequence_count >= 6'd41) begin
+          p_phase_value : assert (count_flat(u_dut.u_step.phase_count_q.ns, 1'b0,
+                                             u_dut.u_step.phase_count_q.frac) >= 0
+                                  && count_flat(u_dut.u_step.phase_count_q.ns, 1'b0,
+                                                u_dut.u_step.phase_count_q.frac)
+                                  < interval_wide(u_dut.interval_q));
+        end
+        if (sequence_count >= 6'd44) begin
+          p_pps_value : assert (count_flat(u_dut.u_step.x_count_q.ns, 1'b0,
+                                           u_dut.u_step.x_count_q.frac) >= 0
+                                && count_flat(u_dut.u_step.x_count_q.ns, 1'b0,
+                                              u_dut.u_step.x_count_q.frac)
+                                < interval_wide(u_dut.interval_q));
+        end
+      end
+`endif
+`endif
+`endif
+
+`ifdef PLACE_INTERVAL_HIT
+      // The phase follows the time also after a load that hits at once under a new interval
+      if (phase_on_past_q == 2'b11 && !time_load_past_q) begin
+        p_phase_follows_all : assert ({ref_phase_ns, ref_phase_frac}
+                                      == phase_expect[NsWidth+FracWidth-1:0]);
+      end
+`endif
+    end
+  end
+`endif
+
+`ifdef REACH_PLACE
+  // Remember when the counter last took a new addend
+  addend_t addend_seen_q;
+  logic addend_new;
+  logic [2:0] addend_age_q;
+
+  assign addend_new = u_dut.addend3_q != addend_seen_q && addend_seen_q.ns != '0;
+
+  always_ff @(posedge clk_i) begin
+    addend_seen_q <= u_dut.addend3_q;
+    if (!rst_n) begin
+      addend_age_q <= 3'd7;
+    end else if (addend_new) begin
+      addend_age_q <= '0;
+    end else if (addend_age_q != 3'd7) begin
+      addend_age_q <= addend_age_q + 3'd1;
+    end
+  end
+
+  // Deliberately false, to show that a PPS hit falls in the cycle that the counter takes a new
+  // addend or in one of the three after it, within the depth
+  always_comb begin
+    if (rst_n) assert (!(u_dut.x_hit && u_dut.pps_on_q && (addend_new || addend_age_q <= 3'd2)));
+  end
+`endif
+
   `undef JD_TBF_CHECK
   `undef JD_TBF_EXACT
+  `undef JD_TBF_HOLD
 
 endmodule

@@ -55,6 +55,10 @@ declare -A file_of=(
   [reach_step_back]=time_base.sby
   [reach_rollover]=time_base.sby
   [reach_addend]=time_base.sby
+  [time_base_place]=time_base.sby
+  [time_base_place_bmc]=time_base.sby
+  [reach_place]=time_base.sby
+  [time_base_interval_hit]=time_base.sby
   [pc_latency]=compress.sby
   [pc_buffer]=compress.sby
   [pc_queue]=compress.sby
@@ -65,12 +69,15 @@ declare -A file_of=(
 )
 # Tasks that fail on a listed known issue: a counterexample is reported as XFAIL, and any other
 # outcome than a counterexample or a pass is still a failure
-declare -A known_issue=()
+declare -A known_issue=(
+  [time_base_interval_hit]="the first hit after a load takes the REF_INTERVAL of the load before"
+)
 # Leave out the tasks that are run only by name: the unbounded pdr proof once_prove, the
 # short-pulse streamer harness and the compressor's k-induction attempt pc_latency_prove, which do
 # not finish within the limit. The longest go first.
-order=(once pc_buffer pc_queue reach_once order once_induct pc_latency time_base_exact time_base
-  reach_pc_queue sanity_writes time_base_prove reach_pc_output reach_step_back reach_rollover
+order=(once pc_buffer pc_queue reach_once order once_induct pc_latency time_base_place_bmc
+  time_base_exact time_base time_base_interval_hit time_base_place reach_pc_queue sanity_writes
+  time_base_prove reach_place reach_pc_output reach_step_back reach_rollover
   once_tight reach_pc_pair reach_drop sanity_reads map_bit reach_addend map_queue reach_set reach_full)
 if [ $# -gt 0 ]; then
   tasks=("$@")
