@@ -289,16 +289,18 @@ The first capture layout is of the RTL before the capture unit announced the lat
 Layouts with the reset release timed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The layouts below were made under the current constraints, with ``rst_ni`` given the port budgets, and time its release as recovery and removal at both corners. They are of the current RTL of their unit, on six threads beside a synthesis and simulations, and ``make pnr-keep`` copied their reports to ``syn/layouts``. Recovery and removal are the worst slack of each check over both corners.
+The layouts below were made under the current constraints, with ``rst_ni`` given the port budgets, and time its release as recovery and removal at both corners. The rows ``jd_state_streamer 3`` and ``4`` are the third and fourth layouts of the streamer. The control unit and the streamer's third layout were laid out on six threads, and its fourth layout and the time base on four, each beside a synthesis and simulations. ``make pnr-keep`` copied the reports of the control unit, the streamer's fourth layout and the time base to ``syn/layouts``. Recovery and removal are the worst slack of each check over both corners.
 
 ===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
 Layout               DRC  WC setup  WC hold  BC setup  BC hold  Recovery  Removal  Cells   Macros  Result  Time      Memory
 ===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
 jd_control           0    +412.4    +62.4    +878.2    +25.5    +674.4    +124.5   36,199  0       met     60 min    11.5 GB
-jd_state_streamer    0    +318.1    +59.8    +827.1    -4.0     +723.8    +104.1   44,773  4       MISS    40 min    17.0 GB
+jd_state_streamer 3  0    +318.1    +59.8    +827.1    -4.0     +723.8    +104.1   44,773  4       MISS    40 min    17.0 GB
+jd_state_streamer 4  0    +279.0    +54.9    +842.9    +13.5    +740.0    +94.8    45,551  4       met     72 min    16.3 GB
+jd_time_base         0    +54.5     +60.8    +735.8    +26.2    +716.7    +75.7    22,345  0       met     34 min    7.0 GB
 ===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
 
-The control unit met every check at the first attempt. The streamer met every check but hold at BC, which it missed by up to 4.0 ps on 32 data pins of its prefetch memories (46.4 ps in all), because the wires after detailed routing came out faster than the global-route estimate that hold repair works from, as for the gauge filter and the matched filter at 8 taps above. Its worst setup path starts at an input port, and its worst path between registers has +504.6 ps. The second attempt repaired hold to a margin of 35 ps and stopped in global route, where detailed placement could not place one of the inserted buffers (DPL-0036), so ``syn/config.mk`` keeps the margin of 20 ps and the miss stands. A layout of the RTL before the read side held its issue after a drain for pulses that were not launched (one register and one term of the issue decision fewer) met every check with the same flow, with +0.6 ps of hold at BC, 45,239 cells and 19.4 GB in detailed routing. The memory is the peak of detailed routing, which took 44 min for the control unit and 26 min for the streamer. Every other layout in the tables above was made while ``rst_ni`` was a false path and was not laid out again under these constraints.
+The control unit met every check at the first attempt. The streamer's third layout is of the RTL whose read-ahead hold after a drain ended at the bin 0 request of a reinitialized pulse. It met every check but hold at BC, which it missed by up to 4.0 ps on 32 data pins of its prefetch memories (46.4 ps in all), because the wires after detailed routing came out faster than the global-route estimate that hold repair works from, as for the gauge filter and the matched filter at 8 taps above. Its worst setup path starts at an input port, and its worst path between registers has +504.6 ps. The second attempt repaired hold to a margin of 35 ps and stopped in global route, where detailed placement could not place one of the inserted buffers (DPL-0036), so ``syn/config.mk`` keeps the margin of 20 ps and the miss stands. A layout of the RTL before the read side held its issue after a drain for pulses that were not launched (one register and one term of the issue decision fewer) met every check with the same flow, with +0.6 ps of hold at BC, 45,239 cells and 19.4 GB in detailed routing. The memory is the peak of detailed routing, which took 44 min for the control unit and 26 min for the streamer's third layout. Its fourth layout is of the current RTL, whose hold ends when the next pulse's entry reads reinitialized, and it met every check with the same flow and margin of 20 ps, in 72 min of which 44 min was detailed routing. The time base is of the current RTL, whose PPS countdown is placed against ``jd_tb_window``, and met every check in 34 min, of which 18 min was detailed routing. Its worst setup path starts at an input port of ``tb_regs_i``, and its worst path between registers (+80.7 ps) ends in the second stage of the placement window. Every other layout in the tables above was made while ``rst_ni`` was a false path and was not laid out again under these constraints.
 
 Synthesis of the reduced layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
