@@ -20,11 +20,14 @@ declare -A limit_of=(
   [once]=${FORMAL_TIMEOUT_ONCE:-2400}
   [pc_buffer]=${FORMAL_TIMEOUT_PC_BUFFER:-3600}
   [pc_latency]=${FORMAL_TIMEOUT_LONG:-1800}
+  [time_base_place_bmc]=${FORMAL_TIMEOUT_LONG:-1800}
 )
 # With bmc3 alone, the compressor's buffer proof needed about 40 s a step near its depth of 130 beside
 # other jobs. In continuous integration it took 1,210 s on one machine and 1,491 s on a slower one,
 # where the latency proof took 617 s. Both limits leave twice that, although both proofs now merge
 # equivalent registers first and took 199 to 258 s and 83 to 90 s beside one other job.
+# The time base's placement check to depth 79 took 258 to 313 s beside one other job, and ran past
+# 480 s in a continuous-integration run beside the gate-level simulations.
 
 if ! command -v sby > /dev/null; then
   echo "FAIL: sby not found"
