@@ -1828,9 +1828,7 @@ package tb_streamer_pkg;
           end
           continue;
         end
-        if (pulses[n].counts[REC_HIT] != pulses[n].length) begin
-          fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, pulses[n].counts[REC_HIT], pulses[n].length));
-        end
+        check_hit(n);
       end
     endfunction
 
@@ -1881,9 +1879,14 @@ package tb_streamer_pkg;
         $display("pulse %0d: HIT %0d, LATE %0d, SKIPPED %0d, STALE %0d, REINIT %0d", n, p.counts[REC_HIT],
                  p.counts[REC_LATE], p.counts[REC_SKIPPED], p.counts[REC_STALE], p.counts[REC_REINIT]);
         if (count != p.bursts()) fail($sformatf("pulse %0d has %0d of its %0d bursts read", n, count, p.bursts()));
-        if (p.counts[REC_HIT] != p.length) begin
-          fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, p.counts[REC_HIT], p.length));
-        end
+        check_hit(n);
+      end
+    endfunction
+
+    // Check that every bin of a pulse was HIT
+    function void check_hit(int n);
+      if (pulses[n].counts[REC_HIT] != pulses[n].length) begin
+        fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, pulses[n].counts[REC_HIT], pulses[n].length));
       end
     endfunction
 
@@ -1942,11 +1945,7 @@ package tb_streamer_pkg;
                after.counts[REC_LATE], after.counts[REC_SKIPPED], after.counts[REC_STALE]);
 
       check_old_area(held.base, held.length);
-      for (int n = 1; n <= HeldPulse; n++) begin
-        if (pulses[n].counts[REC_HIT] != pulses[n].length) begin
-          fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, pulses[n].counts[REC_HIT], pulses[n].length));
-        end
-      end
+      for (int n = 1; n <= HeldPulse; n++) check_hit(n);
       check_read_ahead(HeldPulse + 3, last);
       if (ars_raised != reads.num()) fail($sformatf("%0d ARs for %0d bursts", ars_raised, reads.num()));
       check_written_once(HeldPulse - 1, HeldPulse);
@@ -1983,11 +1982,7 @@ package tb_streamer_pkg;
                after_arm);
 
       check_old_area(held.base, held.length);
-      for (int n = 1; n < HeldPulse; n++) begin
-        if (pulses[n].counts[REC_HIT] != pulses[n].length) begin
-          fail($sformatf("pulse %0d has %0d HIT bins of %0d", n, pulses[n].counts[REC_HIT], pulses[n].length));
-        end
-      end
+      for (int n = 1; n < HeldPulse; n++) check_hit(n);
       check_read_ahead(HeldPulse + 2, last);
       if (ars_raised != reads.num()) fail($sformatf("%0d ARs for %0d bursts", ars_raised, reads.num()));
       check_written_once(HeldPulse - 1, last);
