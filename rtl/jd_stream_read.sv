@@ -60,6 +60,7 @@ module jd_stream_read
     logic [RamAddrWidth-1:0] addr;
     logic half;
     logic err;
+    logic orphan;
     tag_t tag;
   } ro_t;
 
@@ -71,6 +72,7 @@ module jd_stream_read
     logic half;
     logic fail;
     logic err;
+    logic orphan;
     tag_t tag;
   } ro4_t;
 
@@ -80,6 +82,7 @@ module jd_stream_read
     rec_status_e status;
     logic fail;
     logic err;
+    logic orphan;
     tag_t tag;
   } ro5_t;
 
@@ -95,7 +98,9 @@ module jd_stream_read
   logic cur_valid_q;
   ring_idx_t cur_idx_q;
   logic [SeqWidth-1:0] cur_seq_q;
+  logic [SeqWidth-1:0] cur_next_seq_q;
   logic cur_reinit_q;
+  logic cur_orphan_q;
 
   // Read pointer
   logic rd_valid_q;
@@ -150,6 +155,7 @@ module jd_stream_read
   // verilator lint_on UNUSEDSIGNAL
   logic [SeqWidth-1:0] req_seq;
   logic req_reinit;
+  logic req_orphan;
   burst_t req_burst;
   logic [BeatWidth-1:0] req_beat;
   logic req_burst_end;
@@ -158,6 +164,12 @@ module jd_stream_read
   assign req_entry = ring_i[req_q.ring_idx];
   assign req_seq = req_q.sop ? req_entry.seq : cur_seq_q;
   assign req_reinit = req_q.sop ? req_entry.reinit : cur_reinit_q;
+
+  // A pulse whose bin 0 does not follow that of the previous sequence number comes after a refused
+  // launch, the only launch without a window. The refused pulse wrote no record, so the tag of the
+  // record that its successor reads decides nothing, and none of that pulse's bins is a hit.
+  // Before the first bin 0 after reset the tag alone decides.
+  assign req_orphan = req_q.sop ? cur_valid_q && (req_entry.seq != cur_next_seq_q) : cur_orphan_q;
   assign req_burst = req_q.bin[BinWidth-1:5];
   assign req_beat = req_q.bin[4:1];
   assign req_burst_end = &req_q.bin[4:0];
@@ -196,6 +208,7 @@ module jd_stream_read
     ro_d.half = req_q.bin[0];
     ro_d.err = slot_err_q[use_slot][req_beat];
     ro_d.tag = req_tag;
+    ro_d.orphan = req_orphan;
     consume = 1'b0;
     if (req_reinit) begin
       ro_d.status = REC_REINIT;
@@ -290,7 +303,9 @@ module jd_stream_read
       cur_valid_q <= 1'b0;
       cur_idx_q <= '0;
       cur_seq_q <= '0;
+      cur_next_seq_q <= '0;
       cur_reinit_q <= 1'b0;
+      cur_orphan_q <= 1'b0;
     end else begin
       req_q <= rec_req_i;
       req_enable_q <= enable_i;
@@ -298,7 +313,9 @@ module jd_stream_read
         cur_valid_q <= 1'b1;
         cur_idx_q <= req_q.ring_idx;
         cur_seq_q <= req_entry.seq;
+        cur_next_seq_q <= req_entry.seq + SeqWidth'(1'b1);
         cur_reinit_q <= req_entry.reinit;
+        cur_orphan_q <= req_orphan;
       end
     end
   end
@@ -514,7 +531,7 @@ module jd_stream_read
         rsp_d.status = REC_RERR;
       end else begin
         rsp_d.record = rec5_q;
-        if (ro5_q.fail || (rec5_q.tag != ro5_q.tag)) begin
+        if (ro5_q.fail || ro5_q.orphan || (rec5_q.tag != ro5_q.tag)) begin
           rsp_d.status = REC_STALE;
         end
       end
@@ -545,6 +562,7 @@ module jd_stream_read
           half: ro3_q.half,
           fail: slot_fail_q[ro3_slot],
           err: ro3_q.err,
+          orphan: ro3_q.orphan,
           tag: ro3_q.tag
       };
       ro5_q <= '{
@@ -553,6 +571,7 @@ module jd_stream_read
           status: ro4_q.status,
           fail: ro4_q.fail,
           err: ro4_q.err,
+          orphan: ro4_q.orphan,
           tag: ro4_q.tag
       };
       rsp6_q <= rsp_d;
