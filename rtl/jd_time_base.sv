@@ -79,7 +79,8 @@ module jd_time_base (
   span_t tick_q;
   span_t phase_tick_q;
   mult_t phase_pair_q;
-  logic [NsWidth-1:0] x_interval_q;
+  logic [NsWidth-1:0] x_event_interval_q;
+  logic [NsWidth-1:0] phase_event_interval_q;
   logic [NsWidth-1:0] phase_interval_q;
   logic [NsWidth-1:0] phase_interval_less_q;
   span_t x_event_q;
@@ -295,7 +296,9 @@ module jd_time_base (
 
   // Form the countdown operands, each with the interval it was loaded for
   // The phase countdown runs one cycle ahead of the time, so it takes each addend one cycle before
-  // the counter does. Its count then stays exact when the addend changes.
+  // the counter does. Its count then stays exact when the addend changes. Each event operand takes
+  // its interval in the preload cycle, so a count that hits in its first cycle after the load adds
+  // the new interval. The phase port keeps the old interval until the load, as its count does.
   assign interval_ok = (interval_q >= NsWidth'(RefIntervalMin))
                        && (interval_q <= NsWidth'(NsPerSecond));
 
@@ -304,7 +307,8 @@ module jd_time_base (
       tick_q <= '0;
       phase_tick_q <= '0;
       phase_pair_q <= '0;
-      x_interval_q <= '0;
+      x_event_interval_q <= '0;
+      phase_event_interval_q <= '0;
       phase_interval_q <= '0;
       phase_interval_less_q <= '0;
       x_event_q <= '0;
@@ -316,12 +320,17 @@ module jd_time_base (
       phase_tick_q <= span_neg_addend(addend1_q);
       phase_pair_q <= mult_t'(addend1_q) + mult_t'(tb_regs_i.addend);
       x_event_q.frac <= span_neg_addend(addend2_q).frac;
-      x_event_q.ns <= $signed({2'd0, x_interval_q}) + span_neg_addend(addend2_q).ns;
+      x_event_q.ns <= $signed({2'd0, x_event_interval_q}) + span_neg_addend(addend2_q).ns;
       phase_event_q.frac <= span_neg_addend(addend1_q).frac;
-      phase_event_q.ns <= $signed({2'd0, phase_interval_q}) + span_neg_addend(addend1_q).ns;
+      phase_event_q.ns <= $signed({2'd0, phase_event_interval_q}) + span_neg_addend(addend1_q).ns;
+      if (x_preload) begin
+        x_event_interval_q <= interval_q;
+      end
       if (x_load) begin
-        x_interval_q <= interval_q;
         pps_on_q <= interval_ok;
+      end
+      if (phase_preload) begin
+        phase_event_interval_q <= interval_q;
       end
       if (phase_load) begin
         phase_interval_q <= interval_q;
@@ -489,6 +498,9 @@ module jd_time_base (
   `JD_TB_ASSERT(a_preloads_apart, !(x_preload && phase_preload))
   `JD_TB_ASSERT(a_x_value_held, x_preload |=> x_load && $stable(x_value))
   `JD_TB_ASSERT(a_phase_value_held, phase_preload |=> phase_load && $stable(phase_value))
+  // Each count's first event operand is formed in its load cycle from the interval it loads
+  `JD_TB_ASSERT(a_x_event_interval, x_load |-> x_event_interval_q == interval_q)
+  `JD_TB_ASSERT(a_phase_event_interval, phase_load |-> phase_event_interval_q == interval_q)
   `JD_TB_ASSERT(a_pps_edge_rises, pps_start && x_bin == '0 |=> !pps_out_ser_o[SerBins-1])
   // The phase port lags the interval register by one cycle, so it is checked against the last one
   `JD_TB_ASSERT(a_phase_range, !$past(phase_on_q) || ref_phase_ns_o < $past(phase_interval_q))
