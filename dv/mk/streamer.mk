@@ -35,3 +35,5 @@ $(call test_run,streamer_reenable_reinit,streamer,+seed=45 +test=reenable_reinit
 $(call test_run,streamer_reenable_reinit_partial,streamer,+seed=46 +test=reenable_reinit_partial)
 $(call test_run,streamer_reenable_refused,streamer,+seed=47 +test=reenable_refused)
 $(call test_run,streamer_reenable_reinit_early,streamer,+seed=48 +test=reenable_reinit_early)
+$(call test_run,streamer_refused_tag,streamer,+seed=49 +test=reenable_refused_tag)
+$(call test_run,streamer_refused_tag_reuse,streamer,+seed=50 +test=reenable_refused_tag_reuse)

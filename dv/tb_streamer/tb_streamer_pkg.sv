@@ -15,6 +15,9 @@ package tb_streamer_pkg;
   localparam int PrefetchSlots = 32;
   localparam int MaxErrorPrints = 40;
 
+  // Let a failing run go on through a pulse of 1,024 bins with three errors in every bin
+  localparam int MaxErrors = 5000;
+
   // Held pulse and drain timing of the re-enable runs
   localparam int HeldPulse = 3;
   localparam int ShortDrain = 32;
@@ -101,6 +104,10 @@ package tb_streamer_pkg;
     bit refused;
     int counts[rec_status_e];
     int first_burst[rec_status_e];
+    int answered[rec_status_e];
+    int stale_strobes;
+    int tag_matches;
+    int reused_records;
 
     function longint burst_addr(int burst);
       return (longint'(base) << 12) + longint'(burst) * BurstBytes;
@@ -463,6 +470,7 @@ package tb_streamer_pkg;
     longint idle_cycle = -1;
     longint rewrite_cycle = -1;
     int reads_open_at_drain;
+    int held_index = HeldPulse;
     logic [AxiAddrWidth-13:0] arm_base;
 
     // Bursts read since the last write attempt to the same address
@@ -725,15 +733,31 @@ package tb_streamer_pkg;
         "reenable_refused", "reenable_reinit_early": begin
           // Plan every pulse at the pre-drain area, which the ARM later moves from the held pulse's successor on
           for (int n = 0; n < 10; n++) begin
-            void'(add_pulse(256, p10, area[0], test == "reenable_reinit_early" && n == HeldPulse));
+            void'(add_pulse(256, p10, area[0], test == "reenable_reinit_early" && n == held_index));
           end
           arm_base = area[1];
           launch_held();
-          if (test == "reenable_refused") pulses[HeldPulse + 1].refused = 1;
+          if (test == "reenable_refused") pulses[held_index + 1].refused = 1;
 
           // Keep every read slower than RingLead cycles, so a read that waits for the pulse's own launch is late
           mcfg.lat_min = ns_to_cycles(200);
           mcfg.lat_max = ns_to_cycles(1500);
+        end
+        "reenable_refused_tag": begin
+          // Use 32 bursts, so that the pulse after the refused one, read from its own bin 0, gets records in time
+          for (int n = 0; n < 10; n++) void'(add_pulse(1024, p10, area[0], 0));
+          arm_base = area[1];
+          launch_held();
+          pulses[held_index + 1].refused = 1;
+        end
+        "reenable_refused_tag_reuse": begin
+          // Write the ARM's area with the pulse 16 below the refused one, then move to another area until the drain
+          held_index = 15;
+          void'(add_pulse(1024, p10, area[1], 0));
+          for (int n = 1; n < held_index + 7; n++) void'(add_pulse(1024, p10, area[0], 0));
+          arm_base = area[1];
+          launch_held();
+          pulses[held_index + 1].refused = 1;
         end
         default: fail($sformatf("unknown test %s", test));
       endcase
@@ -746,14 +770,19 @@ package tb_streamer_pkg;
       return test inside {"reenable_ahead", "reenable_partial", "reenable_short", "reenable_window"};
     endfunction
 
+    // Tell whether the run's first launch after the ARM is refused
+    function bit refused_run();
+      return test inside {"reenable_refused", "reenable_refused_tag", "reenable_refused_tag_reuse"};
+    endfunction
+
     // Launch the held pulse when the window before it closes, the latest that the control allows,
     // so that the entry after it is in the ring before the drain, as the launch writes it
     function void launch_held();
       pulse_plan prev;
       pulse_plan next;
       longint launch;
-      prev = pulses[HeldPulse - 1];
-      next = pulses[HeldPulse + 1];
+      prev = pulses[held_index - 1];
+      next = pulses[held_index + 1];
       launch = prev.start + 2 * longint'(prev.length);
       if (launch < next.ring_write) next.ring_write = launch;
     endfunction
@@ -822,26 +851,28 @@ package tb_streamer_pkg;
       pulse_plan held;
       pulse_plan prev;
       bit go;
-      held = pulses[HeldPulse];
-      prev = pulses[HeldPulse - 1];
+      held = pulses[held_index];
+      prev = pulses[held_index - 1];
 
       // Start the drain once the chosen part of the read-ahead is issued
       if (drain_start < 0) begin
         case (test)
-          "reenable_ahead", "reenable_reinit": go = reads.exists(key(HeldPulse, held.bursts() - 1));
+          "reenable_ahead", "reenable_reinit": go = reads.exists(key(held_index, held.bursts() - 1));
           "reenable_partial", "reenable_window": begin
-            go = reads.exists(key(HeldPulse, PrefetchSlots - 1)) && pulse_writes_resolved(HeldPulse - 1);
+            go = reads.exists(key(held_index, PrefetchSlots - 1)) && pulse_writes_resolved(held_index - 1);
           end
           "reenable_reinit_partial": begin
-            go = req_pulse == HeldPulse - 1 && req_bin == prev.length / 4 + 1;
+            go = req_pulse == held_index - 1 && req_bin == prev.length / 4 + 1;
           end
           "reenable_short": begin
-            go = attempt_of.exists(key(HeldPulse - 1, prev.bursts() - 1))
-                && attempt_of[key(HeldPulse - 1, prev.bursts() - 1)].b_cycle >= 0;
+            go = attempt_of.exists(key(held_index - 1, prev.bursts() - 1))
+                && attempt_of[key(held_index - 1, prev.bursts() - 1)].b_cycle >= 0;
           end
-          "reenable_refused": go = reads.exists(key(HeldPulse, held.bursts() - 1));
+          "reenable_refused", "reenable_refused_tag", "reenable_refused_tag_reuse": begin
+            go = reads.exists(key(held_index, held.bursts() - 1)) && now > pulses[held_index + 1].ring_write;
+          end
           "reenable_reinit_early": begin
-            go = now > pulses[HeldPulse + 1].ring_write && pulse_writes_resolved(HeldPulse - 1);
+            go = now > pulses[held_index + 1].ring_write && pulse_writes_resolved(held_index - 1);
           end
           default: go = 0;
         endcase
@@ -850,7 +881,7 @@ package tb_streamer_pkg;
           drain_start = now;
           reads_open_at_drain = reads_open;
           $display("cycle %0d: clearing enable, pulse %0d launched with %0d of its %0d bursts read, %0d reads open",
-                   now, HeldPulse, reads_of(HeldPulse, now), held.bursts(), reads_open);
+                   now, held_index, reads_of(held_index, now), held.bursts(), reads_open);
         end
         return;
       end
@@ -873,33 +904,33 @@ package tb_streamer_pkg;
       enable = 1;
       drain_end = now;
       $display("cycle %0d: setting enable, %0d reads open, %0d bins of pulse %0d asked", now, reads_open,
-               held.bins_asked, HeldPulse);
+               held.bins_asked, held_index);
     endfunction
 
     // Rewrite the held pulse's entry as reinitialized, as the ARM after a drain does
     function void reinit_held();
       epoch = now + 1;
       rewrite_cycle = now;
-      restart_plan(HeldPulse, pulses[HeldPulse].start, 0);
-      $display("cycle %0d: pulse %0d is now reinitialized", now, HeldPulse);
+      restart_plan(held_index, pulses[held_index].start, 0);
+      $display("cycle %0d: pulse %0d is now reinitialized", now, held_index);
     endfunction
 
     // Rewrite the entry after the held pulse as reinitialized, as the ARM after a drain does to the
     // pulse that the drain left unlaunched
     function void reinit_after_held();
       pulse_plan next;
-      next = pulses[HeldPulse + 1];
+      next = pulses[held_index + 1];
       rewrite_cycle = now;
       next.reinit = 1;
       if (next.ring_write < 0 || next.ring_write <= now) vif.ring[next.ring_idx] = entry_of(next);
-      $display("cycle %0d: pulse %0d is now reinitialized", now, HeldPulse + 1);
+      $display("cycle %0d: pulse %0d is now reinitialized", now, held_index + 1);
     endfunction
 
     // Rewrite only the entry after the held pulse as reinitialized at the new area, as the ARM does;
     // its successor keeps its planned write at that pulse's launch
     function void arm_after_held();
       pulse_plan next;
-      next = pulses[HeldPulse + 1];
+      next = pulses[held_index + 1];
       rewrite_cycle = now;
       next.reinit = 1;
       for (int i = next.index; i < pulses.size(); i++) pulses[i].base = arm_base;
@@ -1350,7 +1381,7 @@ package tb_streamer_pkg;
       end
       data = info.beat_data[beat][128*(bin%2)+:128];
       record = data;
-      if (record_tag(data) != 4'(p.seq - 1) || info.map_bit) status = REC_STALE;
+      if (follows_refused(pulse) || record_tag(data) != 4'(p.seq - 1) || info.map_bit) status = REC_STALE;
       else status = REC_HIT;
 
       // Count first records served by an AR raised the cycle before and a beat in the request cycle
@@ -1358,6 +1389,11 @@ package tb_streamer_pkg;
         if (status == REC_STALE) ar_before_stale++;
         else ar_before_hit++;
       end
+    endfunction
+
+    // Tell whether a pulse follows a refused launch, which wrote none of the records the pulse expects
+    function bit follows_refused(int pulse);
+      return pulse > 0 && pulses[pulse - 1].refused;
     endfunction
 
     // Port history of a bin for failure reports
@@ -1398,6 +1434,10 @@ package tb_streamer_pkg;
         fail($sformatf("no response for pulse %0d bin %0d", pulse, bin));
         return;
       end
+      p.answered[rsp.status]++;
+      if (ev.stale) p.stale_strobes++;
+      if (status == REC_STALE && record_tag(record) == 4'(p.seq - 1)) p.tag_matches++;
+      if (status == REC_STALE && record == make_record(p.seq - 17, bin)) p.reused_records++;
       if (rsp.status != status) begin
         fail($sformatf("pulse %0d bin %0d status %s, expected %s (%s)", pulse, bin, rsp.status.name(),
                        status.name(), read_history(pulse, bin, now - RecReadLatency)));
@@ -1539,11 +1579,11 @@ package tb_streamer_pkg;
       if (held_launched() && drain_end >= 0 && rewrite_cycle < 0 && now == drain_end + RewriteDelay) begin
         reinit_after_held();
       end
-      if (test == "reenable_refused" && drain_end >= 0 && rewrite_cycle < 0 && now == drain_end + RewriteDelay) begin
+      if (refused_run() && drain_end >= 0 && rewrite_cycle < 0 && now == drain_end + RewriteDelay) begin
         arm_after_held();
       end
-      if (test == "reenable_reinit_early" && rewrite_cycle < 0 && pulses[HeldPulse].req_start >= 0
-          && now == pulses[HeldPulse].req_start + ArmDelay) begin
+      if (test == "reenable_reinit_early" && rewrite_cycle < 0 && pulses[held_index].req_start >= 0
+          && now == pulses[held_index].req_start + ArmDelay) begin
         arm_after_held();
       end
       if (mcfg.just_in_time && req.ar_valid && mem.ar_ready && ar_order.size() > 0) begin
@@ -1595,9 +1635,13 @@ package tb_streamer_pkg;
       mem = new(vif, rng, mcfg);
       if (test == "raw_garbage") mem.garbage_tag = pulses[0].seq % 16;
 
-      // Tag unwritten memory so that the pulse after the refused one, which reads an area nobody wrote,
-      // never takes it for its predecessor's record
-      if (test == "reenable_refused") mem.garbage_tag = (pulses[HeldPulse + 1].seq + 8) % 16;
+      // Tag unwritten memory so that no pulse takes it for its predecessor's record
+      if (test inside {"reenable_refused", "reenable_refused_tag_reuse"}) begin
+        mem.garbage_tag = (pulses[held_index + 1].seq + 8) % 16;
+      end
+
+      // Give every unwritten record the tag that the pulse after the refused one expects
+      if (test == "reenable_refused_tag") mem.garbage_tag = pulses[held_index + 1].seq % 16;
 
       watchdog = plan_end() + 200_000;
       vif.ring = '0;
@@ -1611,7 +1655,7 @@ package tb_streamer_pkg;
       @(posedge vif.clk);
       reset_dut(10, 1);
 
-      while (now < plan_end() && errors < 1000) begin
+      while (now < plan_end() && errors < MaxErrors) begin
         @(negedge vif.clk);
         now++;
         if ((test == "reset_mid" || test == "reset_noreinit") && now == pulses[3].start + 7001) begin
@@ -1739,8 +1783,8 @@ package tb_streamer_pkg;
     // Check that the held pulse's successor entry came at its launch, after the ARM rewrite
     function void check_rewrite_order();
       longint launch;
-      launch = pulses[HeldPulse + 1].ring_write;
-      $display("pulse %0d: entry rewritten at cycle %0d, launched at cycle %0d", HeldPulse, rewrite_cycle, launch);
+      launch = pulses[held_index + 1].ring_write;
+      $display("pulse %0d: entry rewritten at cycle %0d, launched at cycle %0d", held_index, rewrite_cycle, launch);
       if (rewrite_cycle < 0 || launch <= rewrite_cycle) fail("the held pulse's successor entry came with the ARM rewrite");
     endfunction
 
@@ -1750,7 +1794,7 @@ package tb_streamer_pkg;
       int last;
       int early;
       int late;
-      held = pulses[HeldPulse];
+      held = pulses[held_index];
       last = pulses.size() - 2;
       if (drain_start < 0 || drain_end < 0) begin
         fail("the drain around the held pulse never happened");
@@ -1759,17 +1803,17 @@ package tb_streamer_pkg;
 
       // Split the held pulse's reads at the drain
       foreach (reads[k]) begin
-        if (reads[k].pulse != HeldPulse) continue;
+        if (reads[k].pulse != held_index) continue;
         if (reads[k].ar_raise <= drain_start) early++;
         else if (reads[k].ar_raise > drain_end) late++;
-        else fail($sformatf("pulse %0d burst %0d read during the drain", HeldPulse, reads[k].burst));
+        else fail($sformatf("pulse %0d burst %0d read during the drain", held_index, reads[k].burst));
       end
       $display("pulse %0d: %0d bursts read before the drain and %0d after it, %0d reads open when it started",
-               HeldPulse, early, late, reads_open_at_drain);
-      $display("pulse %0d: HIT %0d, LATE %0d, SKIPPED %0d, STALE %0d, REINIT %0d", HeldPulse, held.counts[REC_HIT],
+               held_index, early, late, reads_open_at_drain);
+      $display("pulse %0d: HIT %0d, LATE %0d, SKIPPED %0d, STALE %0d, REINIT %0d", held_index, held.counts[REC_HIT],
                held.counts[REC_LATE], held.counts[REC_SKIPPED], held.counts[REC_STALE], held.counts[REC_REINIT]);
       if (ars_raised != reads.num()) fail($sformatf("%0d ARs for %0d bursts", ars_raised, reads.num()));
-      check_written_once(HeldPulse - 1, last);
+      check_written_once(held_index - 1, last);
 
       // Place the drain against the held pulse's window
       if (test == "reenable_window") begin
@@ -1801,8 +1845,8 @@ package tb_streamer_pkg;
           if (held.counts[REC_REINIT] != held.length) fail("the held pulse was not reinitialized");
           if (early == 0 || early == held.bursts()) fail("the drain did not split the held pulse's reads");
           foreach (reads[k]) begin
-            if (reads[k].pulse == HeldPulse && reads[k].ar_raise > rewrite_cycle) begin
-              fail($sformatf("pulse %0d burst %0d read after its entry was rewritten", HeldPulse, reads[k].burst));
+            if (reads[k].pulse == held_index && reads[k].ar_raise > rewrite_cycle) begin
+              fail($sformatf("pulse %0d burst %0d read after its entry was rewritten", held_index, reads[k].burst));
             end
           end
         end
@@ -1821,8 +1865,8 @@ package tb_streamer_pkg;
 
       // Check every other pulse served in full
       for (int n = 1; n <= last; n++) begin
-        if (n == HeldPulse && test inside {"reenable_window", "reenable_reinit", "reenable_reinit_partial"}) continue;
-        if (n == HeldPulse + 1 && held_launched()) begin
+        if (n == held_index && test inside {"reenable_window", "reenable_reinit", "reenable_reinit_partial"}) continue;
+        if (n == held_index + 1 && held_launched()) begin
           if (pulses[n].counts[REC_REINIT] != pulses[n].length) begin
             fail($sformatf("pulse %0d after the held pulse is not reinitialized", n));
           end
@@ -1910,9 +1954,9 @@ package tb_streamer_pkg;
       int late;
       int own;
       longint first_read;
-      held = pulses[HeldPulse];
-      refused = pulses[HeldPulse + 1];
-      after = pulses[HeldPulse + 2];
+      held = pulses[held_index];
+      refused = pulses[held_index + 1];
+      after = pulses[held_index + 2];
       last = pulses.size() - 2;
       if (!drain_and_arm_seen()) return;
       if (held.req_start < 0 || drain_end >= held.req_start) begin
@@ -1921,11 +1965,11 @@ package tb_streamer_pkg;
 
       // Report the held pulse's reads around the drain
       foreach (reads[k]) begin
-        if (reads[k].pulse != HeldPulse) continue;
+        if (reads[k].pulse != held_index) continue;
         if (reads[k].ar_raise <= drain_start) early++;
         else late++;
       end
-      $display("pulse %0d: %0d bursts read before the drain and %0d after it", HeldPulse, early, late);
+      $display("pulse %0d: %0d bursts read before the drain and %0d after it", held_index, early, late);
 
       // Check that the refused pulse's successor entry comes after the ARM rewrite
       $display("pulse %0d: entry rewritten at cycle %0d, refused launch at cycle %0d", refused.index, rewrite_cycle,
@@ -1943,13 +1987,50 @@ package tb_streamer_pkg;
                first_read);
       $display("pulse %0d: HIT %0d, LATE %0d, SKIPPED %0d, STALE %0d", after.index, after.counts[REC_HIT],
                after.counts[REC_LATE], after.counts[REC_SKIPPED], after.counts[REC_STALE]);
+      check_after_refused(after);
 
       check_old_area(held.base, held.length);
-      for (int n = 1; n <= HeldPulse; n++) check_hit(n);
-      check_read_ahead(HeldPulse + 3, last);
+      for (int n = 1; n <= held_index; n++) begin
+        if (!pulses[n].reinit) check_hit(n);
+        else if (pulses[n].counts[REC_REINIT] != pulses[n].length) fail($sformatf("pulse %0d not reinitialized", n));
+      end
+      check_read_ahead(held_index + 3, last);
       if (ars_raised != reads.num()) fail($sformatf("%0d ARs for %0d bursts", ars_raised, reads.num()));
-      check_written_once(HeldPulse - 1, HeldPulse);
-      check_written_once(HeldPulse + 2, last);
+      check_written_once(held_index - 1, held_index);
+      check_written_once(held_index + 2, last);
+    endfunction
+
+    // Check that the pulse after the refused launch has no HIT, and that the tag runs gave it records with the
+    // tag it expects, from unwritten memory or from the pulse 16 below the refused one
+    function void check_after_refused(pulse_plan after);
+      int arrived;
+      arrived = after.counts[REC_STALE];
+      $display("pulse %0d answered: HIT %0d, LATE %0d, SKIPPED %0d, STALE %0d, %0d stale strobes", after.index,
+               after.answered[REC_HIT], after.answered[REC_LATE], after.answered[REC_SKIPPED],
+               after.answered[REC_STALE], after.stale_strobes);
+      $display("pulse %0d: %0d records arrived in time, %0d with tag %0d, %0d written by seq %0d", after.index, arrived,
+               after.tag_matches, (after.seq - 1) % 16, after.reused_records, after.seq - 17);
+      if (after.answered[REC_HIT] != 0) begin
+        fail($sformatf("pulse %0d after the refused launch has %0d HIT bins", after.index, after.answered[REC_HIT]));
+      end
+      if (after.stale_strobes != arrived) begin
+        fail($sformatf("pulse %0d has %0d stale strobes for %0d STALE bins", after.index, after.stale_strobes, arrived));
+      end
+      case (test)
+        "reenable_refused_tag": begin
+          if (arrived == 0 || after.tag_matches != arrived) begin
+            fail($sformatf("pulse %0d got %0d records in time, %0d with its expected tag", after.index, arrived,
+                           after.tag_matches));
+          end
+        end
+        "reenable_refused_tag_reuse": begin
+          if (arrived == 0 || after.reused_records != arrived || after.tag_matches != arrived) begin
+            fail($sformatf("pulse %0d got %0d records in time, %0d written 16 pulses before the refused one",
+                           after.index, arrived, after.reused_records));
+          end
+        end
+        default: ;
+      endcase
     endfunction
 
     // Targets of the run whose reinitialized held pulse is asked for before the ARM
@@ -1959,15 +2040,15 @@ package tb_streamer_pkg;
       int last;
       int before_arm;
       int after_arm;
-      held = pulses[HeldPulse];
-      next = pulses[HeldPulse + 1];
+      held = pulses[held_index];
+      next = pulses[held_index + 1];
       last = pulses.size() - 2;
       if (!drain_and_arm_seen()) return;
 
       // Check that the held pulse's bin 0 request falls between the drain and the ARM
       $display("pulse %0d: launched at cycle %0d, drain %0d to %0d, bin 0 at %0d, ARM at %0d, next launch at %0d",
-               HeldPulse, next.ring_write, drain_start, drain_end, held.req_start, rewrite_cycle,
-               pulses[HeldPulse + 2].ring_write);
+               held_index, next.ring_write, drain_start, drain_end, held.req_start, rewrite_cycle,
+               pulses[held_index + 2].ring_write);
       if (held.req_start < 0 || held.req_start <= drain_end) fail("the held pulse was not asked for after the drain");
 
       // Check that the pulse after the held one is never read
@@ -1982,10 +2063,10 @@ package tb_streamer_pkg;
                after_arm);
 
       check_old_area(held.base, held.length);
-      for (int n = 1; n < HeldPulse; n++) check_hit(n);
-      check_read_ahead(HeldPulse + 2, last);
+      for (int n = 1; n < held_index; n++) check_hit(n);
+      check_read_ahead(held_index + 2, last);
       if (ars_raised != reads.num()) fail($sformatf("%0d ARs for %0d bursts", ars_raised, reads.num()));
-      check_written_once(HeldPulse - 1, last);
+      check_written_once(held_index - 1, last);
     endfunction
 
     // End-of-test checks and the per-test targets
@@ -2047,7 +2128,7 @@ package tb_streamer_pkg;
           if (!restarted) fail("the block was never restarted");
           if (pulses[$-1].counts[REC_HIT] != pulses[$-1].length) fail("no recovery after the reset");
         end
-        "reenable_refused": refused_finish();
+        "reenable_refused", "reenable_refused_tag", "reenable_refused_tag_reuse": refused_finish();
         "reenable_reinit_early": reinit_early_finish();
         default: if (test.len() > 8 && test.substr(0, 8) == "reenable_") reenable_finish();
       endcase
