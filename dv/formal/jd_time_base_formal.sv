@@ -258,8 +258,8 @@ module jd_time_base_formal (
 `endif
 
 `ifdef PLACE_INTERVAL_HIT
-      // Not a control rule: take REF_INTERVAL from three divisors of 10^9, so that a counterexample
-      // lies within the specification
+      // Not a control rule: take REF_INTERVAL from three of the divisors of 10^9 that the
+      // specification allows
       n_interval_set : assume (interval_choice(tb_regs_q.ref_interval));
       if (setup_i && target_i == TargetRefInterval) begin
         n_interval_write_set : assume (interval_choice(regs_i.ref_interval));
@@ -520,7 +520,6 @@ module jd_time_base_formal (
   logic [NsWidth-1:0] pps_interval_past_q;
   wide_t pps_expect;
   logic [1:0] phase_on_past_q;
-  logic phase_load_past_q;
   logic time_load_past_q;
   logic [NsWidth-1:0] interval_past_q;
   logic [NsWidth+FracWidth-1:0] phase_past_q;
@@ -529,54 +528,23 @@ module jd_time_base_formal (
   logic [NsWidth+FracWidth:0] phase_wrap;
   logic [NsWidth+FracWidth:0] phase_expect;
 
-  // Keep the interval of each PPS load and of the load before it
+  // Keep the interval of each PPS load
   logic [NsWidth-1:0] pps_interval_q;
-  logic [NsWidth-1:0] pps_interval_old_q;
-  logic [NsWidth-1:0] phase_interval_old_q;
-
-  // Mark a count whose load hit at once under a new interval, until the next load
-  // The RTL adds the interval of the load before to such a count. The placement tasks leave these
-  // counts out, and time_base_interval_hit shows the fault.
-  logic pps_stale_q;
-  logic phase_stale_q;
-  logic phase_stale_past_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       pps_on_past_q <= 1'b0;
       phase_on_past_q <= '0;
       pps_interval_q <= '0;
-      pps_interval_old_q <= '0;
-      phase_interval_old_q <= '0;
-      pps_stale_q <= 1'b0;
-      phase_stale_q <= 1'b0;
     end else begin
       pps_on_past_q <= u_dut.pps_on_q;
       phase_on_past_q <= {phase_on_past_q[0], u_dut.phase_on_q};
-      if (u_dut.x_load) begin
-        pps_interval_q <= u_dut.interval_q;
-        pps_interval_old_q <= pps_interval_q;
-      end
-      if (u_dut.phase_load) phase_interval_old_q <= u_dut.phase_interval_q;
-      if (u_dut.x_load) begin
-        pps_stale_q <= 1'b0;
-      end else if (pps_load_past_q && u_dut.u_pps_countdown.hit_q
-                   && pps_interval_q != pps_interval_old_q) begin
-        pps_stale_q <= 1'b1;
-      end
-      if (u_dut.phase_load) begin
-        phase_stale_q <= 1'b0;
-      end else if (phase_load_past_q && u_dut.u_phase_countdown.hit_q
-                   && u_dut.phase_interval_q != phase_interval_old_q) begin
-        phase_stale_q <= 1'b1;
-      end
+      if (u_dut.x_load) pps_interval_q <= u_dut.interval_q;
     end
     pps_load_past_q <= u_dut.x_load;
     pps_hit_past_q <= u_dut.u_pps_countdown.hit_q;
     pps_left_past_q <= pps_left;
     pps_interval_past_q <= pps_interval_q;
-    phase_load_past_q <= u_dut.phase_load;
-    phase_stale_past_q <= phase_stale_q;
     time_load_past_q <= u_dut.time_load;
     interval_past_q <= u_dut.phase_interval_q;
     phase_past_q <= {ref_phase_ns, ref_phase_frac};
@@ -608,13 +576,13 @@ module jd_time_base_formal (
 `ifndef PLACE_HIT
 `ifndef PLACE_INTERVAL_HIT
       // A running PPS count stays within its interval, so it never skips a boundary
-      if (u_dut.pps_on_q && !u_dut.u_pps_countdown.hit_q && !pps_stale_q) begin
+      if (u_dut.pps_on_q && !u_dut.u_pps_countdown.hit_q) begin
         p_pps_left_range : assert (pps_left >= pps_step
                                    && pps_left < interval_wide(pps_interval_q));
       end
 
       // Between loads the PPS count follows the time
-      if (pps_on_past_q && !pps_load_past_q && !pps_stale_q) begin
+      if (pps_on_past_q && !pps_load_past_q) begin
         p_pps_follows : assert (pps_left == pps_expect);
       end
 
@@ -622,8 +590,6 @@ module jd_time_base_formal (
       if (u_dut.phase_on_q) begin
         p_phase_interval : assert (interval_in_range(u_dut.phase_interval_q)
                                    && u_dut.phase_interval_less_q == u_dut.phase_interval_q - 1'b1);
-      end
-      if (u_dut.phase_on_q && !phase_stale_q) begin
         if (u_dut.u_phase_countdown.hit_q) begin
           p_phase_hit_range : assert (phase_left >= 0 && phase_left < phase_step);
         end else begin
@@ -633,17 +599,16 @@ module jd_time_base_formal (
       end
 
       // The phase port stays below the interval and follows the time between loads
-      if (phase_on_past_q[0] && !phase_stale_past_q) begin
+      if (phase_on_past_q[0]) begin
         p_phase_range : assert (ref_phase_ns < interval_past_q);
       end
-      if (phase_on_past_q == 2'b11 && !time_load_past_q && !phase_stale_q
-          && !phase_stale_past_q) begin
+      if (phase_on_past_q == 2'b11 && !time_load_past_q) begin
         p_phase_follows : assert ({ref_phase_ns, ref_phase_frac}
                                   == phase_expect[NsWidth+FracWidth-1:0]);
       end
 
 `ifdef INDUCTION
-      // The event operands carry the interval of the running counts, except next to the loads
+      // The event operands carry the interval of the running counts
       if (u_dut.pps_on_q) p_pps_interval : assert (interval_in_range(pps_interval_q));
       if (!pps_load_past_q) begin
         p_pps_event : assert (pps_event_interval == interval_wide(pps_interval_q));
@@ -708,7 +673,11 @@ module jd_time_base_formal (
 `endif
 
 `ifdef PLACE_INTERVAL_HIT
-      // The phase follows the time also after a load that hits at once under a new interval
+      // The PPS count and the phase follow the time also after a load that hits at once under a
+      // new interval
+      if (pps_on_past_q && !pps_load_past_q) begin
+        p_pps_follows_all : assert (pps_left == pps_expect);
+      end
       if (phase_on_past_q == 2'b11 && !time_load_past_q) begin
         p_phase_follows_all : assert ({ref_phase_ns, ref_phase_frac}
                                       == phase_expect[NsWidth+FracWidth-1:0]);

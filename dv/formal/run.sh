@@ -72,9 +72,7 @@ declare -A file_of=(
 )
 # Tasks that fail on a listed known issue: a counterexample is reported as XFAIL, and any other
 # outcome than a counterexample or a pass is still a failure
-declare -A known_issue=(
-  [time_base_interval_hit]="the first hit after a load takes the REF_INTERVAL of the load before"
-)
+declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proof once_prove, the
 # short-pulse streamer harness and the compressor's k-induction attempt pc_latency_prove, which do
 # not finish within the limit. The longest go first.
