@@ -37,6 +37,11 @@ $(call test_run,top_reenable_chirp,top,+seed=113 +test=reenable_chirp +win_lengt
 $(call test_run,top_reenable_refused,top,+seed=114 +test=reenable_refused +max_cycles=200000)
 $(call test_run,top_reenable_refused_chirp,top,+seed=115 +test=reenable_refused_chirp +max_cycles=250000)
 
+# CMD.DISARM right after a launch, STATE_BASE moved to an area that no pulse has written and an ARM whose first
+# launch is refused, so that the pulse after it reads records whose tag matches only by chance
+$(call test_run,top_refused_unwritten,top,+seed=116 +test=refused_unwritten +max_cycles=200000)
+$(call test_run,top_refused_unwritten_chirp,top,+seed=117 +test=refused_unwritten_chirp +max_cycles=250000)
+
 # Servo lock through the closed-loop plant at 1 ms with traces flowing, from both ends of the offset range,
 # and the time error over the 20 intervals after lock (about 1.7e7 cycles each, the longest runs of make test)
 $(call test_run,top_servo_lock_max,top,+seed=61 +test=servo_lock +offset=max +window=20 +ref_interval=1000000 \

@@ -374,7 +374,8 @@
           bad++;
           if (bad <= 3)
             check(0, $sformatf("pulse %0d bin %0d: record tag %0d reinit %0d, expected tag %0d reinit %0d", n, b,
-                               r.tag, r.reinit, tag_t'(tag0 + n), exp.reinit));
+                               r.tag, r.reinit, tag_t'(tag0 + n),
+                               exp.reinit || (b < stream_bad.size() && stream_bad[b])));
         end
       end
       if (bad > 3) check(0, $sformatf("pulse %0d: %0d record mismatches in all", n, bad));

@@ -1610,7 +1610,8 @@
         "win_overlap", "nco_retune", "carrier_shift", "full_scale", "win_pending_nco": run_sample_test(name);
         "cov_modes", "cov_nco", "cov_arm_selection": run_cov_test(name);
         "step_after_reset", "step_rollover", "step_open_window": run_step_test(name);
-        "reenable", "reenable_chirp", "reenable_refused", "reenable_refused_chirp": run_reenable_test(name);
+        "reenable", "reenable_chirp", "reenable_refused", "reenable_refused_chirp", "refused_unwritten",
+            "refused_unwritten_chirp": run_reenable_test(name);
         default: begin
           bit found;
           run_chirp_test(name, found);
