@@ -1,22 +1,24 @@
 // State streamer formal harness
 
 module jd_stream_formal (
-    input logic       clk_i,
-    input logic       reset_i,
-    input logic       drain_i,
-    input logic       resume_i,
-    input logic       start_i,
-    input logic       rearm_i,
-    input logic       rearm_next_i,
-    input logic       reinit_i,
-    input logic [1:0] reinit_first_i,
-    input logic       ar_ready_i,
-    input logic       aw_ready_i,
-    input logic       w_ready_i,
-    input logic       r_valid_i,
-    input logic [1:0] r_resp_i,
-    input logic       b_valid_i,
-    input logic [1:0] b_resp_i
+    input logic                            clk_i,
+    input logic                            reset_i,
+    input logic                            drain_i,
+    input logic                            resume_i,
+    input logic                            start_i,
+    input logic                            refuse_i,
+    input logic                            rearm_i,
+    input logic                            rearm_next_i,
+    input logic                            reinit_i,
+    input logic [                     1:0] reinit_first_i,
+    input logic                            ar_ready_i,
+    input logic                            aw_ready_i,
+    input logic                            w_ready_i,
+    input logic                            r_valid_i,
+    input logic [                     1:0] r_resp_i,
+    input logic [jd_pkg::AxiDataWidth-1:0] r_data_i,
+    input logic                            b_valid_i,
+    input logic [                     1:0] b_resp_i
 );
 
   import jd_pkg::*;
@@ -46,17 +48,23 @@ module jd_stream_formal (
   // Pulses of three bursts with free gaps, whose windows can also open during a drain. The ring
   // holds the two pulses before the one being asked for and the one after it, each reinitialized
   // or not at will when its entry is first seen. An ARM can later rewrite the entry of a pulse
-  // whose bin 0 has not been asked for as reinitialized, with the same seq.
+  // whose bin 0 has not been asked for as reinitialized, with the same seq. A launch can be refused,
+  // though not two in a row: it uses up its seq and its ring entry and asks for no bin.
   logic phase_q;
   logic active_q;
   logic [BinBits-1:0] bin_q;
   logic [SeqWidth-1:0] seq_q;
   logic [RingDepth-1:0] reinit_q;
   ring_idx_t ahead_idx;
+  logic launch;
+  logic refuse;
+  logic refused_q;
   rec_req_t req;
   ring_t ring;
 
   assign ahead_idx = ring_idx_t'(seq_q) + ring_idx_t'(2);
+  assign launch = !active_q && !phase_q && start_i && seq_q < SeqWidth'(PulseLimit);
+  assign refuse = launch && refuse_i && !refused_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -67,8 +75,12 @@ module jd_stream_formal (
       reinit_q <= {2'b00, reinit_first_i};
     end else begin
       phase_q <= !phase_q;
-      if (!active_q && !phase_q && start_i && seq_q < SeqWidth'(PulseLimit)) begin
+      if (launch && !refuse) begin
         active_q <= 1'b1;
+      end
+      if (refuse) begin
+        seq_q <= seq_q + 1'b1;
+        reinit_q[ahead_idx] <= reinit_i;
       end
       if (req.valid) begin
         bin_q <= bin_q + 1'b1;
@@ -147,7 +159,7 @@ module jd_stream_formal (
       .r_valid_i        (r_valid_i),
       .r_resp_i         (r_resp_i),
       .r_payload_i      (1'b0),
-      .r_data_i         ('0),
+      .r_data_i         (r_data_i),
       .b_valid_i        (b_valid_i),
       .b_resp_i         (b_resp_i),
       .rst_no           (rst_n),
@@ -203,6 +215,40 @@ module jd_stream_formal (
     aw_q <= axi_req.aw;
   end
 
+  // Follow the last pulse whose bin 0 was asked for, one cycle after the request as the read side
+  // does. A pulse whose bin 0 request does not follow that pulse's seq comes after a refused launch.
+  logic sop_q;
+  logic begun_q;
+  logic [SeqWidth-1:0] begun_seq_q;
+  logic orphan_q;
+  logic req_orphan;
+  logic [RecReadLatency-1:0] orphan_hist_q;
+  tag_t [RecReadLatency-1:0] tag_hist_q;
+
+  assign req_orphan = req.sop ? begun_q && begun_seq_q != seq_q - 1'b1 : orphan_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      sop_q <= 1'b0;
+      begun_q <= 1'b0;
+      begun_seq_q <= '0;
+      orphan_q <= 1'b0;
+      refused_q <= 1'b0;
+      orphan_hist_q <= '0;
+    end else begin
+      sop_q <= req.sop;
+      if (sop_q) begin
+        begun_q <= 1'b1;
+        begun_seq_q <= seq_q;
+        orphan_q <= begun_q && begun_seq_q != seq_q - 1'b1;
+        refused_q <= 1'b0;
+      end
+      if (refuse) refused_q <= 1'b1;
+      orphan_hist_q <= {orphan_hist_q[RecReadLatency-2:0], req.valid && req_orphan};
+    end
+    tag_hist_q <= {tag_hist_q[RecReadLatency-2:0], tag_t'(seq_q - 1'b1)};
+  end
+
   // Invariants for induction, which read the device's own auxiliary state
 `ifdef FORMAL
   // Link the subordinate's counts to the device's queues, so that induction starts only from
@@ -239,6 +285,11 @@ module jd_stream_formal (
   logic [Chain-1:0][RingIdxWidth-1:0] chain_idx;
   logic [Chain-1:0] chain_ok;
   logic chain_end_ok;
+  logic gap;
+
+  // A refused launch lies between the last pulse asked for and the next, or just before the pulse
+  // being asked for
+  assign gap = refused_q || orphan_q;
 
   always_comb begin
     logic seen;
@@ -275,7 +326,8 @@ module jd_stream_formal (
             chain_eop[i] == (chain_bin[i] == BinWidth'(Bins - 1)) &&
             chain_bin[i] < BinWidth'(Bins);
         if (chain_bin[i] == '0) begin
-          chain_ok[i] &= !seen || (last_bin == BinWidth'(Bins - 1) && chain_idx[i] == last_idx + 1'b1);
+          chain_ok[i] &= !seen || (last_bin == BinWidth'(Bins - 1) && (chain_idx[i] == last_idx + 1'b1 ||
+                                   (gap && chain_idx[i] == last_idx + 2'd2)));
         end else begin
           chain_ok[i] &= seen && chain_bin[i] == last_bin + 1'b1 && chain_idx[i] == last_idx;
         end
@@ -286,7 +338,8 @@ module jd_stream_formal (
     end
 
     if (bin_q == '0) begin
-      chain_end_ok = !seen || (last_bin == BinWidth'(Bins - 1) && last_idx == ring_idx_t'(seq_q - 1'b1));
+      chain_end_ok = !seen || (last_bin == BinWidth'(Bins - 1) &&
+                               last_idx == ring_idx_t'(seq_q - 1'b1 - SeqWidth'(refused_q)));
     end else begin
       chain_end_ok = seen && last_bin == BinWidth'(bin_q - 1'b1) && last_idx == ring_idx_t'(seq_q);
     end
@@ -341,14 +394,42 @@ module jd_stream_formal (
       assert (u_bench.u_dut.u_write.wr_seq_q <= seq_q);
       assert (&queue_seq_ok);
 
-      // The read side's pulse, read pointer and last read and request belong to the pulse being
-      // asked for or the one after it
-      if (active_q && (bin_q > 1 || (bin_q == 1 && !phase_q))) begin
-        assert (u_bench.u_dut.u_read.cur_valid_q && u_bench.u_dut.u_read.cur_seq_q == seq_q);
-      end else begin
-        assert (!u_bench.u_dut.u_read.cur_valid_q ||
-                (seq_q != '0 && u_bench.u_dut.u_read.cur_seq_q == seq_q - 1'b1));
+      // The read side's pulse is the last one whose bin 0 it was asked for, with its successor's
+      // seq and the mark of a pulse after a refused launch
+      assert (u_bench.u_dut.u_read.cur_valid_q == begun_q);
+      if (begun_q) begin
+        assert (u_bench.u_dut.u_read.cur_seq_q == begun_seq_q);
+        assert (u_bench.u_dut.u_read.cur_next_seq_q == begun_seq_q + 1'b1);
+        assert (begun_seq_q < seq_q || (active_q && begun_seq_q == seq_q));
       end
+      assert (u_bench.u_dut.u_read.cur_orphan_q == orphan_q);
+      assert (!orphan_q || begun_q);
+      assert (!u_bench.u_dut.u_write.aux_rec_q || begun_q);
+      assert (!u_bench.u_dut.u_write.wr_q.valid || begun_q);
+      if (active_q && (bin_q > 1 || (bin_q == 1 && !phase_q))) begin
+        assert (begun_q && begun_seq_q == seq_q);
+      end else begin
+        assert (!begun_q || begun_seq_q == seq_q - 1'b1 - SeqWidth'(refused_q));
+      end
+      assert (!refused_q || !active_q || bin_q < 2);
+      assert (!sop_q || (active_q && bin_q == 1 && phase_q));
+
+      // The mark travels with each request through the read-out stages
+      assert (!u_bench.u_dut.u_read.ro2_q.valid ||
+              u_bench.u_dut.u_read.ro2_q.orphan == orphan_hist_q[1]);
+      assert (!u_bench.u_dut.u_read.ro3_q.valid ||
+              u_bench.u_dut.u_read.ro3_q.orphan == orphan_hist_q[2]);
+      assert (!u_bench.u_dut.u_read.ro4_q.valid ||
+              u_bench.u_dut.u_read.ro4_q.orphan == orphan_hist_q[3]);
+      assert (!u_bench.u_dut.u_read.ro5_q.valid ||
+              u_bench.u_dut.u_read.ro5_q.orphan == orphan_hist_q[4]);
+      assert (!(u_bench.u_dut.u_read.rsp6_q.valid && orphan_hist_q[5] &&
+                u_bench.u_dut.u_read.rsp6_q.status == REC_HIT));
+      assert (!(u_bench.u_dut.u_read.rsp7_q.valid && orphan_hist_q[6] &&
+                u_bench.u_dut.u_read.rsp7_q.status == REC_HIT));
+
+      // The read pointer and the last read and request belong to the pulse being asked for or the
+      // one after it
       assert (!u_bench.u_dut.u_read.cur_valid_q ||
               u_bench.u_dut.u_read.cur_idx_q == ring_idx_t'(u_bench.u_dut.u_read.cur_seq_q));
       assert (!u_bench.u_dut.u_read.cur_valid_q ||
@@ -395,7 +476,8 @@ module jd_stream_formal (
       assert (&chain_ok);
       assert (chain_end_ok);
       assert (!u_bench.u_dut.u_write.aux_rec_q || u_bench.u_dut.u_write.aux_rec_seq_q == seq_q ||
-              u_bench.u_dut.u_write.aux_rec_seq_q == seq_q - 1'b1);
+              u_bench.u_dut.u_write.aux_rec_seq_q == seq_q - 1'b1 ||
+              (gap && u_bench.u_dut.u_write.aux_rec_seq_q == seq_q - 2'd2));
       assert (!u_bench.u_dut.u_write.aux_rec_q ||
               u_bench.u_dut.u_write.wr_seq_q == u_bench.u_dut.u_write.aux_rec_seq_q);
     end
@@ -405,6 +487,17 @@ module jd_stream_formal (
   // Keep one steady pulse stream for the write sanity check, which needs the most steps
 `ifdef SANITY_WRITES
   always_comb assume (!reset_i && !drain_i && start_i);
+`endif
+
+  // Keep the pulse stream steady and the subordinate quick for the search of the pulse after a
+  // refused launch, whose first record read from memory is answered about 270 cycles after reset
+`ifdef REACH_REFUSED
+  always_comb begin
+    assume (!reset_i && !drain_i && start_i && !rearm_i && !rearm_next_i);
+    assume (ar_ready_i && aw_ready_i && w_ready_i && r_resp_i == '0 && b_resp_i == '0);
+    assume (r_valid_i == (reads_accepted != reads_done));
+    assume (b_valid_i == (writes_accepted != b_done && u_bench.u_axi.w_last_q != b_done));
+  end
 `endif
 
   // Properties
@@ -435,7 +528,8 @@ module jd_stream_formal (
       assert (unwritten <= CountWidth'(WriteBursts + 3));
       if (idle) assert (unwritten == '0);
 
-      // Deliberately false, to show that reads, writes, drops and failed writes take place
+      // Deliberately false, to show that reads, writes, drops and failed writes take place, and that
+      // a record read for the pulse after a refused launch can carry the tag it expects
 `ifdef SANITY_READS
       assert (ar_raised_q < 7'd2);
 `endif
@@ -448,7 +542,16 @@ module jd_stream_formal (
 `ifdef REACH_BERR
       assert (!events.berr);
 `endif
+`ifdef REACH_REFUSED
+      assert (!(rsp.valid && orphan_hist_q[RecReadLatency-1] && rsp.status == REC_STALE &&
+                rsp.record.tag == tag_hist_q[RecReadLatency-1]));
+`endif
     end
   end
+
+  // No record is a hit in the pulse after a refused launch, whatever the memory returns
+  a_refused_no_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   !(rsp.valid && orphan_hist_q[RecReadLatency-1] && rsp.status == REC_HIT));
 
 endmodule

@@ -17,6 +17,7 @@ fi
 limit=${FORMAL_TIMEOUT:-480}
 declare -A limit_of=(
   [order]=${FORMAL_TIMEOUT_LONG:-1800}
+  [reach_refused]=${FORMAL_TIMEOUT_LONG:-1800}
   [once]=${FORMAL_TIMEOUT_ONCE:-2400}
   [pc_buffer]=${FORMAL_TIMEOUT_PC_BUFFER:-3600}
   [pc_latency]=${FORMAL_TIMEOUT_LONG:-1800}
@@ -40,6 +41,7 @@ declare -A file_of=(
   [sanity_reads]=streamer.sby
   [sanity_writes]=streamer.sby
   [reach_drop]=streamer.sby
+  [reach_refused]=streamer.sby
   [once]=streamer_once.sby
   [reach_once]=streamer_once.sby
   [once_tight]=streamer_once.sby
@@ -76,7 +78,7 @@ declare -A known_issue=()
 # Leave out the tasks that are run only by name: the unbounded pdr proof once_prove, the
 # short-pulse streamer harness and the compressor's k-induction attempt pc_latency_prove, which do
 # not finish within the limit. The longest go first.
-order=(once pc_buffer pc_queue reach_once order once_induct pc_latency time_base_place_bmc
+order=(once pc_buffer pc_queue reach_once order reach_refused once_induct pc_latency time_base_place_bmc
   time_base_exact time_base time_base_interval_hit time_base_place reach_pc_queue sanity_writes
   time_base_prove reach_place reach_pc_output reach_step_back reach_rollover
   once_tight reach_pc_pair reach_drop sanity_reads map_bit reach_addend map_queue reach_set reach_full)
