@@ -105,23 +105,23 @@ Bits       Field
 0          Faded: the bin was faded when the record was written
 =========  ==================================================================
 
-The acquisition sequence number counts launches, refused ones included. An ARM takes no number, so the first pulse after an ARM has the number that follows the last launch before it. A record is accepted (HIT) only if its tag equals that of the previous pulse and its burst's failed-write bit is clear. Otherwise it is stale. The bin is then handled as a reinitialized bin and counted. A reinitialized bin outputs the invalid code, and its new record holds the current samples, phase 0, high-pass state 0, the current tag and the reinitialized flag.
+The acquisition sequence number counts launches, refused ones included. An ARM takes no number, so the first pulse after an ARM has the number that follows the last launch before it. A record is accepted (HIT) only if its tag equals that of the previous pulse, its burst's failed-write bit is clear, and the bin 0 request of its pulse follows the bin 0 request of the previous sequence number. A refused launch has no bin 0 request, so no record that arrives for the pulse after it is accepted, whatever its tag, and that pulse has no HIT bin. Before the first bin 0 request after reset, the tag and the failed-write bit alone decide. A record that is not accepted is stale, and its bin is handled as a reinitialized bin and counted. A reinitialized bin outputs the invalid code, and its new record holds the current samples, phase 0, high-pass state 0, the current tag and the reinitialized flag.
 
 Record status
 ~~~~~~~~~~~~~
 
 Every bin gets one status from the streamer. The status decides the bin's validity and the trailer field that counts it.
 
-==========  =======================================================  ====================
-Status      Meaning                                                  Counted as
-==========  =======================================================  ====================
-HIT         Record arrived in time, tag and failed-write bit good    valid
-LATE        Record had not arrived at its bin slot                   streamer-invalidated
-SKIPPED     Burst was skipped because its bins had passed            streamer-invalidated
-STALE       Tag mismatch or failed-write bit set                     streamer-invalidated
-RERR        Burst was read with an error response                    streamer-invalidated
-REINIT      Pulse is reinitialized, no read issued                   other invalid
-==========  =======================================================  ====================
+==========  ================================================================  ====================
+Status      Meaning                                                           Counted as
+==========  ================================================================  ====================
+HIT         Record arrived in time and accepted                               valid
+LATE        Record had not arrived at its bin slot                            streamer-invalidated
+SKIPPED     Burst was skipped because its bins had passed                     streamer-invalidated
+STALE       Tag mismatch, failed-write bit set, or previous launch refused    streamer-invalidated
+RERR        Burst was read with an error response                             streamer-invalidated
+REINIT      Pulse is reinitialized, no read issued                            other invalid
+==========  ================================================================  ====================
 
 Pulses and configuration
 ------------------------
@@ -210,7 +210,7 @@ Reset and drain
 
 ``rst_ni`` resets the whole block, and the AXI partners must be reset with it. While the block is in reset every output holds its reset value (``launch_ser_o``, ``pps_out_ser_o`` and ``aom_dac_o`` are 0, every VALID and READY is low and ``pready_o`` is low). ``pready_o``, RREADY and BREADY rise in cycle R + 1, so an APB access whose access phase falls in cycle R waits one cycle and completes in R + 1. A reset in the middle of a trace ends the stream frame without TLAST, so the host must resynchronize on the header magic.
 
-To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE has been low and the capture, compressor, streamer and packer have been idle for 512 consecutive cycles, which is longer than the sample path (see the register map, reset and drain). A reset is safe from then on. The first pulse launched after ENABLE is set again and the scheduler armed is a reinitialized pulse. A pulse launched before ENABLE was cleared can still come before it, when its bins reach the state streamer after ENABLE is set again (in chirp mode, 3,328 cycles after its window opens). Such a pulse is served as a normal pulse: its bursts read before the drain are taken from the prefetch buffer, the rest are read once after ENABLE rises, and every bin whose record arrives in time and passes the tag and failed-write checks is HIT.
+To reset the block alone, first clear CTRL.ENABLE. The scheduler disarms at once and no new pulse is launched. The window in progress finishes and its trace is sent. From the cycle ENABLE is low the streamer issues no new AR or AW, completes the W data of every AW it has issued and collects every R and B. Bins whose records had not arrived are late, and bursts collected but not yet issued are discarded and marked in the failed-write map. STATUS.IDLE is set, and IRQ IDLE raised, when ENABLE has been low and the capture, compressor, streamer and packer have been idle for 512 consecutive cycles, which is longer than the sample path (see the register map, reset and drain). A reset is safe from then on. The first pulse launched after ENABLE is set again and the scheduler armed is a reinitialized pulse. A pulse launched before ENABLE was cleared can still come before it, when its bins reach the state streamer after ENABLE is set again (in chirp mode, 3,328 cycles after its window opens). Such a pulse is served as a normal pulse: its bursts read before the drain are taken from the prefetch buffer, the rest are read once after ENABLE rises, and every bin whose record arrives in time and is accepted is HIT.
 
 Where requests meet
 -------------------

@@ -82,18 +82,22 @@ Cycle  Work
 =====  ===============================================================================
 t      Request on the port
 t+1    Request registered. Ring entry at sop, slot match, arrival check, first status
-       (REINIT, SKIPPED, LATE or read), RREADY for t+2, use pointer and read pointer
+       (REINIT, SKIPPED, LATE or read), orphan flag, RREADY for t+2, use pointer and
+       read pointer
 t+2    Status and RAM address registered
 t+3    RAM read enable and address driven from a register
 t+4    RAM output valid, record half and RAM selected
 t+4    Map bit of the slot taken from the slot table
-t+5    Record registered. Beat error gives RERR, tag or map bit gives STALE
+t+5    Record registered. Beat error gives RERR, tag, map bit or orphan flag gives
+       STALE
 t+6    Response registered
 t+7    Response registered
 t+8    Response on ``rec_rsp_o`` with its event strobe
 =====  ===============================================================================
 
 The two spare stages at t+6 and t+7 can absorb a further register if synthesis needs one before the tag compare.
+
+At each bin 0 request the read side keeps the pulse's seq plus one (``cur_next_seq_q``). The next bin 0 request with another seq belongs to a pulse whose predecessor was never asked for, which in the control's order happens only after a refused launch. That pulse's requests carry an orphan flag through the read-out stages, and the status stage in t+5 makes every record that arrives for it STALE whatever its tag, because the refused pulse wrote none of them. Until the first bin 0 request after reset (``cur_valid_q`` low) the flag stays clear, so a streamer reset followed by a pulse that is not reinitialized is decided by the tag and the map bit alone.
 
 Write side
 ----------

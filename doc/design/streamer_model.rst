@@ -93,14 +93,14 @@ The models do not contain record data, addresses or the state base, so a change 
 Formal proofs of the RTL
 ------------------------
 
-``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480), or after ``FORMAL_TIMEOUT_LONG`` seconds (900) for ``order`` and ``FORMAL_TIMEOUT_ONCE`` seconds (2,400) for ``once``, which take longer. CI gives the whole target about 15 minutes. It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script, and none is listed now. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
+``make formal`` calls ``dv/formal/run.sh`` with an output folder. It runs the SymbiYosys tasks below on small sizes of the same RTL, set by the parameters of ``jd_state_streamer`` (``Slots``, ``WriteBursts``, ``MaxWrites``, ``MapRamWords``) and of ``jd_stream_fail_map`` (``Bursts``, ``RamWords``), with the RAM wrapper keeping the small RAMs in flops. The script runs up to ``FORMAL_JOBS`` tasks at once (the number of cores, at most 8) and stops a task after ``FORMAL_TIMEOUT`` seconds (480), or after ``FORMAL_TIMEOUT_LONG`` seconds (900) for ``order`` and ``FORMAL_TIMEOUT_ONCE`` seconds (2,400) for ``once``, which take longer. CI gives the whole target about 15 minutes. It prints PASS, FAIL or XFAIL for each task, and it fails when any task ends with another result than the expected one: an assertion failure, an undecided proof (UNKNOWN), a time-out, an error or a log without a result. XFAIL is a counterexample on a task listed as a known issue in the script, and no task is listed. You run a single task with ``bash dv/formal/run.sh FOLDER TASK``.
 
 The Yosys front end takes immediate assertions and concurrent assertions of one expression only, so each harness keeps auxiliary state and checks its properties as immediate assertions. The scripts read the RTL with ``FORMAL`` defined and ``SYNTHESIS`` undefined, so the streamer's and the map's own concurrent assertions of one expression are proved with the harness (the bounded exactly-once tasks are the exception, see below). The few that use a sequence or a loop over a memory (``a_reset_quiet`` and ``a_read_after_write``) are left out there under ``FORMAL`` and run in simulation only. The time base's script reads the RTL without ``FORMAL``, because several of the time base's assertions are sequences, so its harness states the invariants that its proof needs itself.
 
 Harnesses
 ~~~~~~~~~
 
-The streamer harness (``streamer.sby``, module ``jd_stream_formal``) builds the small configuration of the state streamer specification: 2 prefetch slots, a write buffer of 2 bursts, at most 2 writes outstanding and the failed-write map in 64 words of flops. Bursts keep their product size of 16 beats and 32 records. Pulses have 96 bins (three bursts) and start whenever a free input asks after the last one ended, with one request every two cycles and the gauge record 4 cycles after each request. Whether a pulse is reinitialized is free when its ring entry first appears, and in any cycle the entry of a pulse whose bin 0 has not been asked for can be rewritten as reinitialized with the same seq, as an ARM does. ENABLE can fall and rise again in any cycle, and a window can open while it is low. A reset can come in any cycle, also in mid-pulse, and resets the subordinate and the gauge delay line with the device. The memory side follows AXI4 and is free otherwise, with any response code, so records can arrive after their bins, writes can be held until attempts are dropped, and B and R errors set the failed-write map and reach its lookups. The harness launches at most 16,384 pulses after each reset, so that the 16-bit sequence numbers never wrap (see what the proofs leave out).
+The streamer harness (``streamer.sby``, module ``jd_stream_formal``) builds the small configuration of the state streamer specification: 2 prefetch slots, a write buffer of 2 bursts, at most 2 writes outstanding and the failed-write map in 64 words of flops. Bursts keep their product size of 16 beats and 32 records. Pulses have 96 bins (three bursts) and start whenever a free input asks after the last one ended, with one request every two cycles and the gauge record 4 cycles after each request. Whether a pulse is reinitialized is free when its ring entry first appears, and in any cycle the entry of a pulse whose bin 0 has not been asked for can be rewritten as reinitialized with the same seq, as an ARM does. A free input can refuse a launch, as the capture does: the pulse uses up its seq and its ring entry, and none of its bins is asked for. Two launches in a row are never refused. ENABLE can fall and rise again in any cycle, and a window can open while it is low. A reset can come in any cycle, also in mid-pulse, and resets the subordinate and the gauge delay line with the device. The memory side follows AXI4 and is free otherwise, with any read data and any response code, so records can arrive after their bins, writes can be held until attempts are dropped, and B and R errors set the failed-write map and reach its lookups. The harness launches at most 16,384 pulses after each reset, so that the 16-bit sequence numbers never wrap (see what the proofs leave out).
 
 The ``order`` task proves these properties by k-induction (smtbmc with bitwuzla, induction length 8), so they hold at every depth, together with every one-expression assertion of the streamer's RTL:
 
@@ -112,6 +112,7 @@ The ``order`` task proves these properties by k-induction (smtbmc with bitwuzla,
 - ``rec_rsp_o`` is valid exactly 8 cycles after each request, whatever the memory does (``a_rsp_latency``).
 - Every response that is LATE, SKIPPED, STALE or RERR is counted on its own event in the same cycle, and no event comes without one (``a_late_counted``, ``a_skipped_counted``, ``a_stale_counted``, ``a_rerr_counted``).
 - Drops reach the failed-write map at least 32 cycles apart (``a_drop_spacing``), and the map's queue never overflows (``a_map_queue_bound``).
+- No response of a pulse whose bin 0 request does not follow that of the previous seq, that is the pulse after a refused launch, is HIT, whatever the memory returns (``a_refused_no_hit``).
 
 Induction needs invariants that tie the state together, so that it starts only from states that a reset can reach. Those that hold in the design are assertions in the RTL's own assertion blocks, and the streamer testbench runs check them in simulation as well:
 
@@ -132,7 +133,7 @@ Module                     Invariants
 
 The harness adds the invariants that concern its stimulus and its subordinate: the subordinate's counts of requests and responses against the streamer's queue pointers, the records in flight following the bin stream one every two cycles, the read side's pulse and read pointer within the pulse being asked for and the next, and every sequence number held in the streamer belonging to a pulse already launched.
 
-The ``sanity_reads``, ``sanity_writes`` and ``reach_drop`` tasks run the same harness by bounded model checking with a deliberately false assertion each, to show that a second read, an accepted write and a dropped attempt can happen, so the environment of the proof is not empty. They read the RTL without ``FORMAL``, which leaves the assertions and their auxiliary state out and keeps the runs short, and ``sanity_writes`` holds the stimulus to one steady stream of pulses without a reset or a drain.
+The ``sanity_reads``, ``sanity_writes``, ``reach_drop`` and ``reach_refused`` tasks run the same harness by bounded model checking with a deliberately false assertion each, to show that a second read, an accepted write, a dropped attempt and a record read from memory for the pulse after a refused launch can happen, so the environment of the proof is not empty. ``reach_refused`` holds the stimulus to one steady stream with one refusal, a subordinate that answers as early as AXI allows and no error response, and checks only steps 268 to 290, because a run that checked every step had not passed step 252 in 15 minutes. They read the RTL without ``FORMAL``, which leaves the assertions and their auxiliary state out and keeps the runs short, and ``sanity_writes`` holds the stimulus to one steady stream of pulses without a reset or a drain.
 
 The three streamer harnesses share the reset hold, the gauge delay line, the subordinate rules and the device instance in ``jd_stream_formal_bench.sv``. The exactly-once harness (``streamer_once.sby``, module ``jd_stream_formal_once``) builds the small configuration of the exactly-once bounds in the state streamer section of the interface specification: 2 prefetch slots, a write buffer of 2 bursts and at most 2 writes outstanding. It sends a reinitialized pulse and then one that is not, both of 64 bins (two bursts) with the same geometry, 136 cycles apart, one request every two cycles and the gauge record 4 cycles after each request. The ring also holds the next pulse, so the read-ahead runs on into it. The memory side follows AXI4 and keeps the bounds of that configuration, and is free otherwise, with any response code:
 
@@ -199,30 +200,35 @@ The same properties run in simulation as ``a_tb_ns_range``, ``a_tb_forward``, ``
 Results
 ~~~~~~~
 
-The streamer rows below are from runs of ``bash dv/formal/run.sh`` on a shared 8-core machine, beside other proofs and simulations at a load average of 10 to 15. ``order``, the sanity and reach tasks and ``once_induct`` ran with ``FORMAL_JOBS=2``, and ``once`` and ``once_tight`` each ran as a task of its own beside them. The map rows are from a run of those tasks alone with ``FORMAL_JOBS=3``, at a load average of about 15. The time base rows are from runs of its six tasks with the same script, up to three at a time, at a load average of 8 to 9. ``once_induct`` was run beside ``once`` at a load average of 12 to 15, and took 55 s to 121 s in four runs. With the tasks spread over 8 free cores the wall time of ``make formal`` is set by the longest task, ``once``.
+The streamer rows below are from runs of ``bash dv/formal/run.sh`` on a shared 8-core machine, beside other proofs and simulations at a load average of 10 to 15. ``order``, the sanity and reach tasks and ``once_induct`` ran with ``FORMAL_JOBS=2``, and ``once`` and ``once_tight`` each ran as a task of its own beside them. The map rows are from a run of those tasks alone with ``FORMAL_JOBS=3``, at a load average of about 15. The time base rows are from runs of its six tasks with the same script, up to three at a time, at a load average of 8 to 9. The rows of the four placement tasks and of ``reach_refused`` are from runs of the final RTL beside a layout and other proofs, with ``order`` at 107 to 126 s in the same runs. ``once_induct`` was run beside ``once`` at a load average of 12 to 15, and took 55 s to 121 s in four runs. With the tasks spread over 8 free cores the wall time of ``make formal`` is set by the longest task, ``once``.
 
-========================  ===========================  ==========  ==================================  ==========
-Task                      Engine                       Depth       Result                              Time
-========================  ===========================  ==========  ==================================  ==========
-``order``                 smtbmc bitwuzla, induction   unbounded   pass                                285 s
-``sanity_reads``          abc bmc3                     40          fails at step 17 as intended        46 s
-``sanity_writes``         abc bmc3                     90          fails at step 76 as intended        185 s
-``reach_drop``            abc bmc3                     24          fails at step 12 as intended        23 s
-``once``                  abc bmc3                     312         pass                                1,150 s
-``reach_once``            abc bmc3                     312         fails at step 292 as intended       152 s
-``once_tight``            abc bmc3                     160         fails at step 123 as intended       6 s
-``once_induct``           smtbmc yices, k-induction    unbounded   pass                                102 s
-``map_bit``               smtbmc yices, k-induction    unbounded   pass                                13 s
-``map_queue``             smtbmc yices, k-induction    unbounded   pass                                1 s
-``reach_set``             abc bmc3                     20          fails as intended                   2 s
-``reach_full``            abc bmc3                     20          fails as intended                   2 s
-``time_base``             abc bmc3                     75          pass                                87 s
-``time_base_prove``       smtbmc yices, k-induction    unbounded   pass                                81 s
-``time_base_exact``       smtbmc yices, k-induction    unbounded   pass                                101 s
-``reach_step_back``       abc bmc3                     75          fails as intended                   19 s
-``reach_rollover``        abc bmc3                     75          fails as intended                   18 s
-``reach_addend``          abc bmc3                     80          fails as intended                   1 s
-========================  ===========================  ==========  ==================================  ==========
+============================  ===========================  ==========  ==================================  ==========
+Task                          Engine                       Depth       Result                              Time
+============================  ===========================  ==========  ==================================  ==========
+``order``                     smtbmc bitwuzla, induction   unbounded   pass                                285 s
+``sanity_reads``              abc bmc3                     40          fails at step 17 as intended        46 s
+``sanity_writes``             abc bmc3                     90          fails at step 76 as intended        185 s
+``reach_drop``                abc bmc3                     24          fails at step 12 as intended        23 s
+``reach_refused``             abc bmc3 from step 268       290         fails at step 273 as intended       145 s
+``once``                      abc bmc3                     312         pass                                1,150 s
+``reach_once``                abc bmc3                     312         fails at step 292 as intended       152 s
+``once_tight``                abc bmc3                     160         fails at step 123 as intended       6 s
+``once_induct``               smtbmc yices, k-induction    unbounded   pass                                102 s
+``map_bit``                   smtbmc yices, k-induction    unbounded   pass                                13 s
+``map_queue``                 smtbmc yices, k-induction    unbounded   pass                                1 s
+``reach_set``                 abc bmc3                     20          fails as intended                   2 s
+``reach_full``                abc bmc3                     20          fails as intended                   2 s
+``time_base``                 abc bmc3                     75          pass                                87 s
+``time_base_prove``           smtbmc yices, k-induction    unbounded   pass                                81 s
+``time_base_exact``           smtbmc yices, k-induction    unbounded   pass                                101 s
+``reach_step_back``           abc bmc3                     75          fails as intended                   19 s
+``reach_rollover``            abc bmc3                     75          fails as intended                   18 s
+``reach_addend``              abc bmc3                     80          fails as intended                   1 s
+``time_base_place``           smtbmc bitwuzla, induction   unbounded   pass                                108 s
+``time_base_place_bmc``       abc bmc3                     79          pass                                422 s
+``time_base_interval_hit``    abc bmc3                     74          pass                                113 s
+``reach_place``               abc bmc3                     80          fails as intended                   42 s
+============================  ===========================  ==========  ==================================  ==========
 
 The ``sanity`` and ``reach`` tasks hold a deliberately false assertion each, which shows that the depth reaches the case: a second read, the first accepted write and a dropped attempt in the streamer harness, a lookup of a set bit and a low BREADY in the map, and under the assumptions of ``time_base_prove`` a backward step (step 70), a nanosecond rollover (step 71) and a written addend reaching the counter (step 11) in the time base. The time base reach tasks leave out the other properties. ``once_tight`` runs the exactly-once harness with a period of 112 cycles, below the bound of 123, and fails at step 123, where the first bin of the second pulse is answered LATE. It shows that the exactly-once properties can fail and that the period bound is needed.
 
@@ -245,4 +251,4 @@ The ``order`` proof holds at every depth, but only within its environment: the s
 
 The exactly-once proofs cover a reinitialized pulse, one pulse that is not and the read-ahead into the next, at the small configuration with the small bounds. ``once`` is bounded at depth 312. ``once_induct`` holds at every depth, but its stimulus ends after the two pulses, so beyond depth 312 it adds the last read of the read-ahead and the cycles after it, in which the streamer must stay quiet. It also proves the RTL's own assertions in this environment, which ``once`` leaves out. Its deadlines are tied to the time since reset, so it says nothing about a longer run of pulses. A longer run of pulses, pulses of more than two bursts and a reset in mid-pulse are not part of either proof, and a drain or a dropped attempt lies outside the conditions of exactly-once service. A k-induction run of the exactly-once properties on the streamer harness, with its invariants, three-burst pulses every 200 cycles, no drain or reset, and the bounds of the small configuration, failed at induction length 24 after about 8 minutes. Its counterexample starts in the middle of a pulse with two complete bursts waiting in the write buffer and two writes waiting for their B, a backlog that the bounds never let build up, and the next attempt is dropped. For an endless run of pulses the deadlines of ``once_induct`` would have to follow the position in the pulse instead of the time since reset. The product bounds are checked only in simulation, where ``jd_stream_once_sva`` checks a run only while the run keeps them.
 
-The time base is proved only for four values of the addend's fraction. The time base's own RTL assertions (among them ``a_addend_held`` and ``a_retry_once``) are not part of its proofs, whose models hold only the harness's assertions, and run only in simulation. Before the fourth property was added, k-induction with every fraction free gave no result in 10 to 13 minutes at depths 8 and 10 with yices and at depth 8 with bitwuzla, and with the top four bits and bit 0 of the fraction free it gave none in about 9 minutes. With every fraction free and the product of count and addend replaced by one invariant for each count value, ``time_base_prove`` gave no result in 11 minutes. Before the restart was added, a bounded run with every fraction free found the counterexample of ``time_base`` at step 70 in 179 s, and no bounded run with every fraction free has been made since. The reference phase, the output PPS and the scheduler's ARMED rule are not part of the harness, and reset is applied only at the start. The failed-write map's queue bound and its watched bit are proved without a depth bound.
+The time base is proved only for four values of the addend's fraction. The time base's own RTL assertions (among them ``a_addend_held`` and ``a_retry_once``) are not part of its proofs, whose models hold only the harness's assertions, and run only in simulation. Before the fourth property was added, k-induction with every fraction free gave no result in 10 to 13 minutes at depths 8 and 10 with yices and at depth 8 with bitwuzla, and with the top four bits and bit 0 of the fraction free it gave none in about 9 minutes. With every fraction free and the product of count and addend replaced by one invariant for each count value, ``time_base_prove`` gave no result in 11 minutes. Before the restart was added, a bounded run with every fraction free found the counterexample of ``time_base`` at step 70 in 179 s, and no bounded run with every fraction free has been made since. The placement tasks check the PPS and phase countdowns and the reference phase, but not the values loaded at J, the pulse word or ``pps_out_ser_o``. The scheduler's ARMED rule is not part of the harness, and reset is applied only at the start. The failed-write map's queue bound and its watched bit are proved without a depth bound.

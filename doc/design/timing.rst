@@ -66,7 +66,7 @@ A load sets the count to a value and the decision register to that value's own p
 
 A load happens once per step or arm, so its placement does not get comparators of its own. The time base places the PPS load in cycle r + 60 and the phase load in r + 61 with one shared set of nine comparators, and holds each verdict in a 4-bit register until its load in the next cycle. The step sequence keeps both values stable from r + 44 to the loads, and assertions check that the two placements never meet and that each value is unchanged at its load.
 
-The PPS countdown runs two cycles ahead of the port and includes SER_LATENCY bins, so its event cycle is two cycles before the word and the pulse generator and the port register fill those two cycles. Each event operand takes its interval from a register loaded with its count. The interval register changes one cycle before the phase port does, so the range assertion on the port compares with the interval of the cycle before.
+The PPS countdown runs two cycles ahead of the port and includes SER_LATENCY bins, so its event cycle is two cycles before the word and the pulse generator and the port register fill those two cycles. Each event operand takes its interval from a register of its own (``x_event_interval_q``, ``phase_event_interval_q``), which is loaded in the preload cycle, one cycle before its count. The operand formed in the load cycle therefore holds the new interval, so the first event after the load adds the new REF_INTERVAL even when the count hits in its first cycle. ``a_x_event_interval`` and ``a_phase_event_interval`` check that each of these registers holds the loaded interval in its count's load cycle. The phase output takes its interval from ``phase_interval_q``, which is loaded with the count, and the port lags that register by one cycle, so the range assertion on the port compares with the interval of the cycle before.
 
 ``jd_tb_pulse_word`` turns an event and its bin into the high bins of the serializer words. At short intervals a long PPS can still be high when the next edge comes. The generator then keeps the old pulse only up to two bins before the new edge. For an edge in bin 0 the bin to clear is bin 7 of the previous word, which has already left the generator, so the time base clears it in the port register.
 

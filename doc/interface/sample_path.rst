@@ -64,7 +64,7 @@ A refused launch opens no window, so no bin, record request, record write or tra
 
 The refusal is made by the capture after the launch has left, so everything ahead of the capture treats a refused launch as a launch. Its gate is sent on ``launch_ser_o``, it counts in CNT_LAUNCHED, and it uses up its grid index, its ring entry and its acquisition sequence number. It is the previous pulse of the launch after it, both for the record tags and for the reinitialized and high-pass reset rules (see Pulses and configuration). When the first pulse after an ARM is refused, the pulse after it is therefore not reinitialized unless its own configuration differs. A refused launch also makes the first of the NCO loads below, but never the second.
 
-The control rejects a window that does not fit in the period with one bin of margin, so a launch is refused only when the time base addend is well above nominal (about 7 ppm at full window length), when a commanded time step brings a launch close to the previous one, or when software disarms and arms again with a T0 that lies closer to the last launch than the window (an ARM needs T0 only 4,096 ns ahead, which reaches any window longer than about 1,100 bins). The pulse that follows a refused launch expects the refused pulse's records, which were never written, so none of its bins is HIT and all of them are reinitialized. The pulse after it is normal again.
+The control rejects a window that does not fit in the period with one bin of margin, so a launch is refused only when the time base addend is well above nominal (about 7 ppm at full window length), when a commanded time step brings a launch close to the previous one, or when software disarms and arms again with a T0 that lies closer to the last launch than the window (an ARM needs T0 only 4,096 ns ahead, which reaches any window longer than about 1,100 bins). The pulse that follows a refused launch expects the refused pulse's records, which were never written, so none of its bins is HIT and all of them are reinitialized, whatever the state area holds. The pulse after it is normal again.
 
 Note that the filters of bin b use the samples of port cycles c_0 + 2b - 53 to c_0 + 2b + 54, so the first and last bins of a window also hold samples from outside it.
 

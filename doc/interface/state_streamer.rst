@@ -29,7 +29,7 @@ Every output is driven from a register.
 Terms
 -----
 
-Burst k of a pulse holds the records of bins 32k to 32k + 31 at ``{STATE_BASE, 12'h000} + 512·k``. A pulse of WIN_LENGTH bins has WIN_LENGTH/32 bursts. A pulse is identified by its acquisition sequence number (``ring_entry_t.seq``), which you must increase by exactly one from each launch to the next. The previous pulse of pulse n is pulse n-1, and its expected tag is ``(seq - 1) mod 16``.
+Burst k of a pulse holds the records of bins 32k to 32k + 31 at ``{STATE_BASE, 12'h000} + 512·k``. A pulse of WIN_LENGTH bins has WIN_LENGTH/32 bursts. A pulse is identified by its acquisition sequence number (``ring_entry_t.seq``), which you must increase by exactly one from each launch to the next. The previous pulse of pulse n is pulse n-1, and its expected tag is ``(seq - 1) mod 16``. Pulse n follows its predecessor when the last bin 0 request before its own was that of the pulse whose seq is one less, or when no bin 0 request has been made since reset. A launch that the capture refuses has no bin 0 request, so the pulse after it does not follow its predecessor unless it is the first pulse asked for after reset.
 
 The state area must lie below 2^40, that is STATE_BASE + 16·WIN_LENGTH must not exceed 2^40. The block does not check this. It forms every burst address modulo 2^40, so the bursts of a state area that passes the top are read and written at the bottom of the address space.
 
@@ -52,8 +52,8 @@ LATE        ARVALID for the burst had not been raised by cycle t + 1 and ``enabl
             cycle t, or the R beat that holds the record had not been accepted (RVALID and RREADY)
             by cycle t.
 RERR        The R beat that holds the record had RRESP of SLVERR or DECERR.
-STALE       The record's tag differs from the expected tag, or the burst's failed-write bit was set
-            in the cycle ARVALID for the burst was raised.
+STALE       The record's tag differs from the expected tag, the burst's failed-write bit was set in
+            the cycle ARVALID for the burst was raised, or pulse n does not follow its predecessor.
 HIT         None of the above.
 ==========  =====================================================================================
 
@@ -79,7 +79,7 @@ A reinitialized pulse flushes the read-ahead. At its bin 0 request, every read i
 
 An entry can be rewritten as reinitialized with the same seq after the read-ahead has reached it (an ARM does this to the entry of the next pulse). No read for that pulse is issued from the cycle in which ``ring_i`` shows the rewritten entry, and the reads already issued for it are abandoned at its bin 0 request like those of earlier pulses.
 
-The capture can refuse a launch whose window would overlap the previous one (see the sample path section). The read-ahead has then already read for the refused pulse, whose bin 0 is never requested. At the bin 0 request of the next pulse these reads are found to belong to another pulse, so they are abandoned as for a reinitialized pulse, and every bin of that next pulse is SKIPPED. The reads for the pulse after it are issued as usual, so that pulse is served normally.
+The capture can refuse a launch whose window would overlap the previous one (see the sample path section). The read-ahead can then already have read for the refused pulse, whose bin 0 is never requested. At the bin 0 request of the next pulse such reads are found to belong to another pulse, so they are abandoned as for a reinitialized pulse. The reads for that next pulse start at its own bin 0 request, as for any pulse whose predecessor's bin 0 was never requested. That pulse does not follow its predecessor, so none of its bins is HIT whatever the memory holds. A record that arrives for it without an error response is STALE, and the other bins are SKIPPED, LATE or RERR as the table under Record requests gives. The reads for the pulse after it are issued as usual, so that pulse is served normally.
 
 ``rready`` is high from cycle R + 1, the second cycle after reset. It is dropped for one cycle at a time, only when the record read-out needs the prefetch RAM that the beat would be written to. It is never low in two consecutive cycles.
 
@@ -138,7 +138,7 @@ When ``enable_i`` goes low the streamer issues no new AR or AW from that cycle o
 
 ``idle_o`` is high when ``enable_i`` is low, no AR or AW is valid or outstanding, no W beat is owed, the write buffer is empty, no failed-write map update is waiting and no response is in flight.
 
-The read-ahead keeps its place through a drain. When ``enable_i`` rises again, reads go on from the first burst that was neither read nor asked for, under the rules of the Reads section, so no burst is read twice. A pulse that was launched before ``enable_i`` fell and whose bin 0 request comes after it rises again is served like any other pulse. The bins of bursts read before the drain are answered from the prefetch buffer, the other bursts are read once after ``enable_i`` rises, and every bin gets its status from the table under Record requests, which is HIT when its record has arrived in time. Bins that are asked for while ``enable_i`` is still low are LATE if their burst has not been read.
+The read-ahead keeps its place through a drain. When ``enable_i`` rises again, reads go on from the first burst that was neither read nor asked for, under the rules of the Reads section, so no burst is read twice. A pulse that was launched before ``enable_i`` fell and whose bin 0 request comes after it rises again is served like any other pulse. The bins of bursts read before the drain are answered from the prefetch buffer, the other bursts are read once after ``enable_i`` rises, and every bin gets its status from the table under Record requests, as for any other pulse. Bins that are asked for while ``enable_i`` is still low are LATE if their burst has not been read.
 
 The read-ahead can also have reached the pulse after the last launched one, whose ring entry keeps the configuration from before the drain and which is never launched. Once ``enable_i`` has been low, the streamer issues a read for a pulse only while ``ring_i`` holds the entry of the pulse after it, which the control writes when the pulse is launched. This hold ends in the cycle after one in which ``enable_i`` is high and ``ring_i`` holds a valid reinitialized entry without its successor, that is, a reinitialized entry of seq s whose following ring entry (index plus one, modulo 4) is not a valid entry of seq s + 1. Such an entry is the entry of the next pulse once an ARM has rewritten it, so the ARM that must follow a drain ends the hold one cycle after its entry shows on ``ring_i``, whether the capture later takes or refuses that pulse. A reinitialized entry that was written before the drain and not launched ends the hold as soon as ``enable_i`` rises. After a drain no read is therefore issued for a pulse whose entry dates from before the drain and which was not launched before it, and the state area in force before the drain is read only for pulses launched before the drain. From the second pulse after the first launch after the ARM on, reads start at the previous pulse's bin 0 request as in the Reads section, even when that first launch was refused.
 

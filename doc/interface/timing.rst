@@ -73,7 +73,7 @@ The step may carry the time across a seconds rollover in either direction, and a
 
 Software sees the request through STATUS.STEP_BUSY, which reads 1 while the control holds a software request or ``step_busy_o`` is 1, as they stand in the setup cycle of the read. A CMD.STEP write is refused with PSLVERR when STATUS.STEP_BUSY is 1 in its setup cycle, or when SERVO_CTRL.LOOP_EN is 1 and STEP_NS or STEP_FRAC is not 0, and a CMD.STEP that is not refused always takes effect. Its request reaches the time base in cycle a + 1, where a is the access cycle of the write. On a free time base r = a + 1 and J = a + 65, or J = a + 67 when an ADDEND write in the transfer just before (access cycle a - 2) restarts the step. A resynchronization or a servo step that starts in the setup or access cycle of the write delays it until ``step_busy_o`` falls, so J lies from a + 65 to a + 130. The time base samples STEP_SEC, STEP_NS and STEP_FRAC in cycle r, so do not write them while STATUS.STEP_BUSY is 1.
 
-A change of REF_INTERVAL, SER_LATENCY or ADDEND starts a resynchronization of the reference phase and the output PPS, and so does leaving reset. It runs exactly like a step with Δ = 0 and no ``step_o``, restart included, so ``step_busy_o`` is 1 for 63 cycles, or until J - 1 after a restart, and the new values apply from cycle J. It starts in the first cycle in which ``step_busy_o`` is 0 and the addend on ``tb_regs_i`` is the same as in each of the three cycles before it. After a write to ADDEND taken in access cycle a, with no other sequence in the way, that cycle is a + 4. A step request in that cycle takes precedence and resynchronizes as well. Until the first resynchronization after reset has ended, ``ref_phase_*`` are 0 and no PPS is sent.
+A change of REF_INTERVAL, SER_LATENCY or ADDEND starts a resynchronization of the reference phase and the output PPS, and so does leaving reset. It runs exactly like a step with Δ = 0 and no ``step_o``, restart included, so ``step_busy_o`` is 1 for 63 cycles, or until J - 1 after a restart, and the new values apply from cycle J. It starts in the first cycle in which ``step_busy_o`` is 0 and the addend on ``tb_regs_i`` is the same as in each of the three cycles before it. After a write to ADDEND taken in access cycle a, with no other sequence in the way, that cycle is a + 4. A step request in that cycle takes precedence and resynchronizes as well. After a change of REF_INTERVAL, ``ref_phase_*`` follow the old interval up to cycle J - 1 and the new one from cycle J on. Likewise the PPS marks the boundaries of the old interval in the words on ``pps_out_ser_o`` up to cycle J - 1, and every boundary of the new interval whose edge falls in the word of cycle J or later. Until the first resynchronization after reset has ended, ``ref_phase_*`` are 0 and no PPS is sent.
 
 Reference phase
 ~~~~~~~~~~~~~~~
