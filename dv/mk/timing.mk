@@ -38,3 +38,8 @@ $(call test_run,chirp_guard,timing,+test=chirp_guard +seed=25)
 $(call test_run,addend_write_phase,timing,+test=addend_write_phase +seed=26)
 $(call test_run,addend_write_edge,timing,+test=addend_write_edge +seed=27)
 $(call test_run,addend_write_toggle,timing,+test=addend_write_toggle +seed=28)
+# REF_INTERVAL writes whose new interval has an edge next to cycle J, each checked cycle by cycle against the
+# reference phase and PPS placement rules, and the first resynchronization after reset
+$(call test_run,ref_interval_write,timing,+test=ref_interval_write +seed=29)
+$(call test_run,ref_interval_toggle,timing,+test=ref_interval_toggle +seed=30)
+$(call test_run,ref_interval_reset,timing,+test=ref_interval_reset +seed=31)

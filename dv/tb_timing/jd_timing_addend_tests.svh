@@ -1,7 +1,9 @@
 // ADDEND write tests
 
-// Cycles from the access cycle of an ADDEND write on a free time base to cycle J of its resynchronization
+// Cycles from the access cycle of an ADDEND or REF_INTERVAL write on a free time base to cycle J of its
+// resynchronization
 localparam int AddendToJ = 68;
+localparam int IntervalToJ = 65;
 localparam tfix_t FracMask = tfix_t'(64'hFFFF_FFFF);
 
 // Record of every cycle from addend_base on
@@ -18,11 +20,21 @@ tfix_t first_addend;
 longint write_access[$];
 tfix_t write_addend[$];
 
+// Interval that applies from each cycle J, and STEP_BUSY ranges beside those of the ADDEND writes
+longint interval_j[$];
+longint interval_value[$];
+longint busy_first[$];
+longint busy_last[$];
+
+// Cycles in which the port differs from the model
+longint mismatch_cycles[$];
+
 // Model of every recorded cycle
 tfix_t model_time[$];
 tfix_t model_regs[$];
 tfix_t model_lead[$];
 bit model_busy[$];
+longint model_interval[$];
 
 // Totals of the PPS checks
 int pps_edges;
@@ -57,9 +69,8 @@ function automatic tfix_t current_addend();
   return write_addend.size() > 0 ? write_addend[write_addend.size() - 1] : first_addend;
 endfunction
 
-// Start the record in the cycle of the next falling edge
-task automatic start_record(tfix_t addend);
-  @(negedge clk);
+// Empty the record and the writes noted for its model
+function automatic void clear_record(tfix_t addend);
   obs_time.delete();
   obs_phase.delete();
   obs_addend.delete();
@@ -67,7 +78,18 @@ task automatic start_record(tfix_t addend);
   obs_busy.delete();
   write_access.delete();
   write_addend.delete();
+  interval_j.delete();
+  interval_value.delete();
+  busy_first.delete();
+  busy_last.delete();
+  mismatch_cycles.delete();
   first_addend = addend;
+endfunction
+
+// Start the record in the cycle of the next falling edge
+task automatic start_record(tfix_t addend);
+  @(negedge clk);
+  clear_record(addend);
   addend_base = cycle;
   addend_trace = 1;
   @(negedge clk);
@@ -130,6 +152,7 @@ function automatic void build_model();
     while (on_lead < write_access.size() && write_access[on_lead] + AddendToJ <= c) lead = write_addend[on_lead++];
     while (busy_from < write_access.size() && write_access[busy_from] + AddendToJ - 1 < c) busy_from++;
     if (busy_from < write_access.size() && write_access[busy_from] + 5 <= c) busy = 1;
+    foreach (busy_first[k]) if (c >= busy_first[k] && c <= busy_last[k]) busy = 1;
     model_regs.push_back(regs);
     model_lead.push_back(lead);
     model_busy.push_back(busy);
@@ -143,16 +166,29 @@ function automatic void build_model();
   end
 endfunction
 
+// Fill the interval of every recorded cycle, from start_ns and the cycles J of the REF_INTERVAL writes
+// An interval of 0 stands for the cycles before the first resynchronization after reset.
+function automatic void fill_intervals(longint start_ns);
+  int k = 0;
+  longint value = start_ns;
+  model_interval.delete();
+  for (int i = 0; i < obs_time.size(); i++) begin
+    while (k < interval_j.size() && interval_j[k] <= addend_base + i) value = interval_value[k++];
+    model_interval.push_back(value);
+  end
+endfunction
+
 // Compare time, addend, STEP_BUSY and reference phase with the model in every recorded cycle
 function automatic void check_record(longint interval_ns, string what);
-  tfix_t interval = tfix_t'(interval_ns) <<< 32;
   int bad_time = 0;
   int bad_regs = 0;
   int bad_busy = 0;
   int bad_phase = 0;
+  fill_intervals(interval_ns);
   for (int i = 0; i < obs_time.size(); i++) begin
     longint c = addend_base + i;
-    tfix_t phase = model_time[i] % interval;
+    tfix_t phase = model_interval[i] == 0 ? 0 : model_time[i] % (tfix_t'(model_interval[i]) <<< 32);
+    if (obs_time[i] != model_time[i] || obs_busy[i] != model_busy[i] || obs_phase[i] != phase) mismatch_cycles.push_back(c);
     if (obs_time[i] != model_time[i]) begin
       if (bad_time < 4) check(0, $sformatf("%s: time %s in cycle %0d, model %s", what, tfix_str(obs_time[i]), c,
                                            tfix_str(model_time[i])));
@@ -169,8 +205,9 @@ function automatic void check_record(longint interval_ns, string what);
       bad_busy++;
     end
     if (obs_phase[i] != phase) begin
-      if (bad_phase < 8) check(0, $sformatf("%s: ref_phase %s in cycle %0d, T(c) %s mod REF_INTERVAL is %s", what,
-                                            tfix_str(obs_phase[i]), c, tfix_str(model_time[i]), tfix_str(phase)));
+      if (bad_phase < 8) check(0, $sformatf("%s: ref_phase %s in cycle %0d, T(c) %s mod %0d ns is %s", what,
+                                            tfix_str(obs_phase[i]), c, tfix_str(model_time[i]), model_interval[i],
+                                            tfix_str(phase)));
       bad_phase++;
     end
   end
@@ -197,6 +234,10 @@ function automatic longint nearest_j(longint c);
     longint j = write_access[k] + AddendToJ;
     if (best < 0 || (j > c ? j - c : c - j) < (best > c ? best - c : c - best)) best = j;
   end
+  foreach (interval_j[k]) begin
+    longint j = interval_j[k];
+    if (best < 0 || (j > c ? j - c : c - j) < (best > c ? best - c : c - best)) best = j;
+  end
   return best;
 endfunction
 
@@ -219,11 +260,12 @@ endfunction
 // Word c holds the boundaries from T(c-2) + lead to below T(c-2) + lead + A_c, with A_c = T(c-1) - T(c-2) and bins
 // of A_c/8. The lead is (16 + SER_LATENCY) * P/8 rounded up, where P is the addend of the last write whose J is at
 // or before c. With one addend this is the main rule, and until J of a write it is the rule for the old lead.
+// The boundaries are the multiples of the interval that applies in cycle c, which changes in the cycle J of a
+// REF_INTERVAL write.
 function automatic void check_pps(longint first, longint last, int ser_lat, int width, longint interval_ns,
                                   string what);
-  tfix_t interval = tfix_t'(interval_ns) <<< 32;
   longint edge_pos[$];
-  longint edge_index[$];
+  longint edge_ns[$];
   longint marks[longint];
   longint first_mark[longint];
   longint last_mark[longint];
@@ -232,7 +274,9 @@ function automatic void check_pps(longint first, longint last, int ser_lat, int 
   tfix_t prev_high = 0;
   longint observed[$];
   longint last_cycle = addend_base + obs_word.size() - 1;
-  longint low_index, high_index;
+  longint low_ns = -1;
+  longint high_ns = -1;
+  int boundaries = 0;
   int missing = 0;
   int unexpected = 0;
   int bad_bins = 0;
@@ -243,34 +287,38 @@ function automatic void check_pps(longint first, longint last, int ser_lat, int 
   int pending = 0;
   check(first - 2 >= addend_base && last + 8 <= last_cycle,
         $sformatf("%s: PPS window %0d to %0d outside the record", what, first, last));
+  fill_intervals(interval_ns);
 
   // Place every boundary by the model
   // The words tile the time without gap or overlap except where the lead changes. Note the boundaries
   // that such a change leaves out or covers twice, and the cycle of the change.
   for (longint c = first; c <= last_cycle; c++) begin
     int i = int'(c - addend_base);
+    tfix_t interval = tfix_t'(model_interval[i]) <<< 32;
     tfix_t step = model_time[i-1] - model_time[i-2];
     tfix_t lead = (tfix_t'(16 + ser_lat) * model_lead[i] + 7) >>> 3;
     tfix_t low = model_time[i-2] + lead;
     tfix_t boundary = ((low + interval - 1) / interval) * interval;
+    check(model_interval[i] > 0, $sformatf("%s: PPS word %0d checked before the first resynchronization", what, c));
+    if (model_interval[i] <= 0) return;
     if (c > first && c <= last && low != prev_high) begin
       tfix_t from = low < prev_high ? low : prev_high;
       tfix_t to = low < prev_high ? prev_high : low;
       jumps++;
       check(is_write_j(c), $sformatf("%s: model changes the PPS lead in cycle %0d, which is no cycle J", what, c));
       for (tfix_t b = ((from + interval - 1) / interval) * interval; b < to; b += interval) begin
-        jump_cycle[longint'(b / interval)] = c;
+        jump_cycle[longint'(b >>> 32)] = c;
       end
     end
     prev_high = low + step;
     if (boundary < low + step) begin
-      longint index = longint'(boundary / interval);
+      longint ns = longint'(boundary >>> 32);
       edge_pos.push_back(8 * c + longint'((8 * (boundary - low)) / step));
-      edge_index.push_back(index);
+      edge_ns.push_back(ns);
       if (c <= last) begin
-        marks[index] = marks.exists(index) ? marks[index] + 1 : 1;
-        if (!first_mark.exists(index)) first_mark[index] = c;
-        last_mark[index] = c;
+        marks[ns] = marks.exists(ns) ? marks[ns] + 1 : 1;
+        if (!first_mark.exists(ns)) first_mark[ns] = c;
+        last_mark[ns] = c;
       end
     end
   end
@@ -296,13 +344,15 @@ function automatic void check_pps(longint first, longint last, int ser_lat, int 
         o++;
       end else if (have_e && (o >= observed.size() || edge_pos[e] < observed[o])) begin
         if (missing < 6) check(0, $sformatf("%s: no PPS edge for boundary %0d ns in cycle %0d bin %0d (J nearest %0d)",
-                                            what, edge_index[e] * interval_ns, edge_pos[e] / 8, edge_pos[e] % 8,
+                                            what, edge_ns[e], edge_pos[e] / 8, edge_pos[e] % 8,
                                             nearest_j(edge_pos[e] / 8)));
+        mismatch_cycles.push_back(edge_pos[e] / 8);
         missing++;
         e++;
       end else begin
         if (unexpected < 6) check(0, $sformatf("%s: PPS edge in cycle %0d bin %0d that no rule places (J nearest %0d)",
                                                what, observed[o] / 8, observed[o] % 8, nearest_j(observed[o] / 8)));
+        mismatch_cycles.push_back(observed[o] / 8);
         unexpected++;
         o++;
       end
@@ -323,6 +373,7 @@ function automatic void check_pps(longint first, longint last, int ser_lat, int 
       if (expected != seen) begin
         if (bad_bins < 6) check(0, $sformatf("%s: PPS bin %0d of cycle %0d is %0d, expected %0d (edge in cycle %0d bin %0d)",
                                              what, p % 8, p / 8, seen, expected, edge_pos[k] / 8, edge_pos[k] % 8));
+        mismatch_cycles.push_back(p / 8);
         bad_bins++;
       end
       pps_bins++;
@@ -330,35 +381,55 @@ function automatic void check_pps(longint first, longint last, int ser_lat, int 
   end
 
   // Boundaries marked twice or not at all, which the rules give only where the lead changes in a cycle J
-  low_index = edge_index[0];
-  high_index = low_index;
-  foreach (marks[index]) if (index > high_index) high_index = index;
-  for (longint index = low_index; index <= high_index; index++) begin
-    longint count = marks.exists(index) ? marks[index] : 0;
-    longint at_j = jump_cycle.exists(index) ? jump_cycle[index] : -1;
-    if (count == 1) continue;
-    if (count == 0) begin
-      unmarked++;
-      $display("[%0d] %s: boundary %0d ns not marked, lead changed in J = %0d", cycle, what, index * interval_ns, at_j);
-    end else begin
-      twice++;
-      $display("[%0d] %s: boundary %0d ns marked in the words of J - %0d and J + %0d, lead changed in J = %0d", cycle,
-               what, index * interval_ns, at_j - first_mark[index], last_mark[index] - at_j, at_j);
+  // Walk each stretch of one interval on its own, because a REF_INTERVAL change starts another grid in its J.
+  begin
+    longint from_cycle = first;
+    while (from_cycle <= last) begin
+      longint to_cycle = last;
+      longint step_ns = model_interval[from_cycle - addend_base];
+      longint low_mark = -1;
+      longint high_mark = -1;
+      foreach (interval_j[k]) if (interval_j[k] > from_cycle && interval_j[k] - 1 < to_cycle) to_cycle = interval_j[k] - 1;
+      foreach (edge_pos[k]) begin
+        longint c = edge_pos[k] / 8;
+        if (c >= from_cycle && c <= to_cycle) begin
+          if (low_mark < 0) low_mark = edge_ns[k];
+          if (edge_ns[k] > high_mark) high_mark = edge_ns[k];
+        end
+      end
+      if (low_mark >= 0) begin
+        if (low_ns < 0 || low_mark < low_ns) low_ns = low_mark;
+        if (high_mark > high_ns) high_ns = high_mark;
+      end
+      for (longint b = low_mark; low_mark >= 0 && b <= high_mark; b += step_ns) begin
+        longint count = marks.exists(b) ? marks[b] : 0;
+        longint at_j = jump_cycle.exists(b) ? jump_cycle[b] : -1;
+        boundaries++;
+        if (count == 1) continue;
+        if (count == 0) begin
+          unmarked++;
+          $display("[%0d] %s: boundary %0d ns not marked, lead changed in J = %0d", cycle, what, b, at_j);
+        end else begin
+          twice++;
+          $display("[%0d] %s: boundary %0d ns marked in the words of J - %0d and J + %0d, lead changed in J = %0d",
+                   cycle, what, b, at_j - first_mark[b], last_mark[b] - at_j, at_j);
+        end
+        check(count <= 2 && at_j >= 0,
+              $sformatf("%s: model marks boundary %0d ns %0d times away from a cycle J", what, b, count));
+      end
+      from_cycle = to_cycle + 1;
     end
-    check(count <= 2 && at_j >= 0,
-          $sformatf("%s: model marks boundary %0d ns %0d times away from a cycle J", what, index * interval_ns, count));
   end
 
   check(missing + unexpected + bad_bins == 0,
         $sformatf("%s: %0d PPS edges missing, %0d unexpected, %0d bins wrong", what, missing, unexpected, bad_bins));
   pps_edges += checked;
   pps_pending += pending;
-  pps_boundaries += int'(high_index - low_index + 1);
+  pps_boundaries += boundaries;
   pps_twice += twice;
   pps_unmarked += unmarked;
   $display("[%0d] %s: %0d PPS edges placed as the rules give (%0d in words a + 5 to J - 1), %0d boundaries (%0d ns to %0d ns), %0d marked twice, %0d unmarked, %0d lead changes, cycles %0d to %0d",
-           cycle, what, checked, pending, high_index - low_index + 1, low_index * interval_ns, high_index * interval_ns,
-           twice, unmarked, jumps, first, last);
+           cycle, what, checked, pending, boundaries, low_ns, high_ns, twice, unmarked, jumps, first, last);
 endfunction
 
 // Step the time so that T reaches target in the cycle ahead cycles from now, and return that cycle

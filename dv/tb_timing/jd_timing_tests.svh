@@ -1228,6 +1228,9 @@ task automatic run_test(string name);
     "addend_write_phase": test_addend_write_phase();
     "addend_write_edge": test_addend_write_edge();
     "addend_write_toggle": test_addend_write_toggle();
+    "ref_interval_write": test_ref_interval_write();
+    "ref_interval_toggle": test_ref_interval_toggle();
+    "ref_interval_reset": test_ref_interval_reset();
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       errors++;

@@ -490,6 +490,7 @@ module tb_timing;
   `include "jd_timing_tests.svh"
   `include "jd_timing_servo_tests.svh"
   `include "jd_timing_addend_tests.svh"
+  `include "jd_timing_interval_tests.svh"
 
   initial begin
     int seed;
