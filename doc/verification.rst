@@ -68,6 +68,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - ENABLE cleared and set again, and ARM, while the last launched pulse waits for its window or, in chirp mode, for the compressor (gate mode at 256 and 2,048 bins with ENABLE cleared at launch + 22, set at + 124 and ARM at + 132, chirp mode at 2,048 bins with + 1,000, + 3,000 and + 3,008). The waiting pulse's trace and records against the model with every bin valid, every burst of every launched pulse read once and written once, no read of the waiting pulse while ENABLE is low, the first pulse of the new arming reinitialized, and every streamer counter at 0.
    * - ``top_reenable_refused``, ``top_reenable_refused_chirp``
      - The same drain and ARM at 2,048 bins with T0 so close behind the waiting pulse that the capture refuses the first launch of the new arming (gate mode at 12 us with ARM at launch + 132 and T0 4,485 ns ahead, chirp mode at 16 us, where only the look-ahead and hop margin refuse it). The refusal is checked through the reference model, CNT_WIN_OVERLAP and IRQ WIN_OVERLAP, the pulse after it must have no valid bin, the next four pulses must have 0 invalid bins and match the model, and every pulse but the one after the refusal must have its first read before its own launch.
+   * - ``top_refused_unwritten``, ``top_refused_unwritten_chirp``
+     - Three pulses at 2,048 bins from STATE_BASE 0x0010_0000 (gate mode at 12 us, chirp mode at 16 us), then CMD.DISARM at launch + 22 of the third, STATE_BASE_LO 0x0083_E000 (an area no pulse has written) at + 34 and CMD.ARM at + 76 with T0 4,485 ns (gate) or 8,722 ns (chirp) ahead, so that the capture refuses the first launch of the new arming. The memory model fills unwritten beats at random, and the run requires at least one record read for the pulse after the refusal to carry that pulse's expected tag. The refusal is checked as in ``top_reenable_refused``. The pulse after it must have all 2,048 bins streamer-invalidated, no valid sample and no record written as a hit, and the sum of CNT_LATE, CNT_SKIPPED, CNT_STALE and CNT_RERR_BIN must equal the model's count. Every later trace, launch edge and written record is compared with the model, and every burst must be read and written once in the area of its own arming.
    * - ``top_gauge``, ``gauge``
      - Gauge lengths 1, 2, 255 and 256, every output mode and averaging length, shifts, high-pass settings, the DR-2 invalid rules.
    * - ``strain_saturation``
@@ -80,6 +82,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - A bin faded to zero in both polarizations and a latency burst longer than the prefetch.
    * - ``streamer_*``
      - The streamer alone: order and exactly-once over random pulses, latency bursts, DR-3, DR-12, superseded writes, R errors, reinitialized pulses, drain, reset in mid-traffic, write data before the address, throughput over four full pulses, random stress, the cases found by the protocol models, reads whose failed-write bit arrives in the cycle that their first record is classified (``streamer_map_deadline``), and ENABLE set again while a launched pulse waits for its requests (``streamer_reenable_*``). In the last the waiting pulse's read-ahead is whole, stopped by the full prefetch or cut by a drain of 32 cycles, and ENABLE rises before its first request or 1,040 bins into it. Every burst must be read once, every bin must get the status that the table gives, and every record must be written once. The waiting pulse is launched, with the entry after it in the ring, before the drain. In four of these runs the entry after it is rewritten as reinitialized 8 cycles after ENABLE rises, as the ARM does, and that pulse must be REINIT in full. The other two rewrite the waiting pulse's own entry, during the drain and 8 cycles after ENABLE rises, and no read of that pulse may follow the rewrite. The successor of a rewritten entry is written at that pulse's launch, as the control does, and these runs check that order. ``streamer_reenable_refused`` then writes the successor as a refused launch does and never asks for that pulse. From the second pulse after it on, every read must be raised before the pulse's own launch and every bin must be HIT, and no AR may address the state area from before the drain. ``streamer_reenable_reinit_early`` launches a reinitialized pulse before the drain and asks for its bin 0 after ENABLE rises but 2,000 cycles before the ARM rewrites the entry after it, and no read of that entry may be issued. Every AR of every streamer run is checked against a second read of one burst for one pulse, and against repeating an address that has had no write attempt since its last read.
+   * - ``streamer_refused_tag``, ``streamer_refused_tag_reuse``
+     - The refused launch of ``streamer_reenable_refused`` at 1,024 bins, with the pulse after it reading records that carry the tag it expects: every unwritten record of a new state area in the first run, and the records written by the pulse 16 below the refused one in the second. No bin of that pulse may be HIT, every record that arrives for it must be STALE with its stale strobe, and the pulse after it must be HIT in full.
    * - ``converter``
      - Ramp and PRBS checkers lock, count injected errors and raise IRQ TP_ERR; full-scale codes overrange every in-window bin in CNT_OVERRANGE and in the trailer.
    * - ``launch_subbin_step``
@@ -140,6 +144,8 @@ The runs and what each one checks are listed below. A run marked as a known issu
      - An ADDEND_FRAC write set up in R + 3, the cycle in which the reset resynchronization starts, and an ADDEND_NS write with CMD.STEP straight behind it. Both writes are taken and restart the sequence. STEP_BUSY must fall exactly at the J that the restart rule gives (R + 72 for the resynchronization, and two cycles later than on a free time base for the step), and the time in every cycle and through the TIME registers must follow the counting rule with the step at J and never move back.
    * - ``addend_write_phase``, ``addend_write_edge``, ``addend_write_toggle``
      - ADDEND writes with the scheduler disarmed and the loop off: 4.875 to 2.875 ns at T(a) = 19,969.375 ns (REF_INTERVAL 1,000 ns, SER_LATENCY 114), 1.875 to 1.8125 ns at T(a) = 723,940.0625 ns (SER_LATENCY 192, PPS_WIDTH 8), and 1,500 writes toggling between 4.875 and 2.875 ns, 7.0625 and 1.0625 ns and 1.375 and 1.875 ns, placed anywhere in the interval, just before a boundary, just before an edge and with an edge near J. The time, the reference phase and every PPS bin of every cycle are compared with a model of the timing section's counting, phase and placement rules, including the rule from the write to J, and a boundary may be marked twice or not at all only where the lead changes at J. The design's own assertions run too. Every addend of these runs is a multiple of 8·2^-32 ns, so the rounding term e of the placement rule is 0.
+   * - ``ref_interval_write``, ``ref_interval_toggle``, ``ref_interval_reset``
+     - REF_INTERVAL writes with the scheduler disarmed and the loop off, checked with the model of the ADDEND runs. ``ref_interval_write`` writes 1,000 to 1,250 ns at T(a) = 13,501.572 ns (ADDEND 2.6725 ns, SER_LATENCY 217, PPS_WIDTH 25), and the word of J must mark 13,750 ns in bin 6 and the word of J + 468 15,000 ns in bin 4. ``ref_interval_toggle`` makes 2,080 writes toggling between 1,000 and 2,000 ns, 1,600 and 3,125 ns, 2,500 and 1,000 ns and 1,000 and 1,250 ns at other addends and latencies, most of them timed so that an edge of the new interval falls in the words of J to J + 2, the time reaches a boundary of the new interval near J, or an edge of the old interval falls just before J. ``ref_interval_reset`` writes the values of the first resynchronization after reset before it starts, in three cases (J = R + 67, or R + 72 with an ADDEND write that restarts it), and checks that a CMD.STEP set up in R + 2 is refused. The time, the reference phase and every PPS bin of every cycle must follow the timing section's rules.
    * - ``top_random_cfg``, ``top_random_cfg_b``, ``top_midtrace``, ``top_hostbp_select``
      - Random selection, averaging, gauge, output mode and high-pass settings at every pulse boundary, configuration changes written mid-trace (including the period), and host backpressure with a selection, with every trace scoreboarded.
    * - ``top_counters``, ``top_irq``, ``servo_top_irq``, ``win_pending_irq``

@@ -138,14 +138,14 @@ Synthesis of the whole design
 
 ``make synth`` keeps the hierarchy (``SYNTH_HIERARCHICAL``), so ABC maps each module on its own. Mapping the flattened design had not finished after 50 minutes, most of it in the matched filter's 64 multipliers. The timing is taken on the synthesized netlist with an ideal clock, without wire parasitics and without recovery and removal checks, so it is an early figure and not a sign-off result. Slacks are in picoseconds, and a negative slack fails.
 
-The run of ``make synth`` on the current RTL, with the compressor, took 34 min of synthesis and 31 s of timing on two threads beside a layout and simulations, at a peak of 2.4 GB in synthesis and 3.7 GB in timing. It has 1,035,652 cells and 194,057 um2. Every one of the 2,618 endpoints that fail hold at BC is a ``wd_in`` pin of a macro, which a listing of the failing endpoints of that run showed. The unit table below is of the release's first RTL, on which the run had 1,034,914 cells, of which the compressor had 603,401 and 62 % of the area. The state streamer now has 37,932 cells and the control unit 28,983.
+The run of ``make synth`` on the current RTL, with the compressor, took 66 min of synthesis and 70 s of timing on two threads beside a layout and simulations, at a peak of 2.4 GB in synthesis and 3.7 GB in timing. It has 1,034,259 cells and 194,116 um2. The 2,618 endpoints that fail hold at BC, with -4,684.4 ps in all, have the same count and total as in an earlier run of the release, in which a listing of the failing endpoints showed every one a ``wd_in`` pin of a macro. The endpoints of this run were not listed.
 
 =========  ===========  ===================
 Check      Worst slack  Failing endpoints
 =========  ===========  ===================
-WC setup   +105.3 ps    0
+WC setup   +174.8 ps    0
 WC hold    +47.9 ps     0
-BC setup   +1,025.0 ps  0
+BC setup   +1,021.8 ps  0
 BC hold    -1.9 ps      2,618
 =========  ===========  ===================
 
@@ -289,7 +289,7 @@ The first capture layout is of the RTL before the capture unit announced the lat
 Layouts with the reset release timed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The layouts below were made under the current constraints, with ``rst_ni`` given the port budgets, and time its release as recovery and removal at both corners. The rows ``jd_state_streamer 3`` and ``4`` are the third and fourth layouts of the streamer. The control unit and the streamer's third layout were laid out on six threads, and its fourth layout and the time base on four, each beside a synthesis and simulations. ``make pnr-keep`` copied the reports of the control unit, the streamer's fourth layout and the time base to ``syn/layouts``. Recovery and removal are the worst slack of each check over both corners.
+The layouts below were made under the current constraints, with ``rst_ni`` given the port budgets, and time its release as recovery and removal at both corners. The rows ``jd_state_streamer 3`` to ``5`` are the third to fifth layouts of the streamer, and ``jd_time_base 1`` and ``2`` the two layouts of the time base under these constraints. The control unit and the streamer's third layout were laid out on six threads, and the later layouts on four, each beside a synthesis, gate-level runs or simulations. ``make pnr-keep`` copied the reports of the control unit, the streamer's fifth layout and the time base's second to ``syn/layouts``. Recovery and removal are the worst slack of each check over both corners.
 
 ===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
 Layout               DRC  WC setup  WC hold  BC setup  BC hold  Recovery  Removal  Cells   Macros  Result  Time      Memory
@@ -297,10 +297,12 @@ Layout               DRC  WC setup  WC hold  BC setup  BC hold  Recovery  Remova
 jd_control           0    +412.4    +62.4    +878.2    +25.5    +674.4    +124.5   36,199  0       met     60 min    11.5 GB
 jd_state_streamer 3  0    +318.1    +59.8    +827.1    -4.0     +723.8    +104.1   44,773  4       MISS    40 min    17.0 GB
 jd_state_streamer 4  0    +279.0    +54.9    +842.9    +13.5    +740.0    +94.8    45,551  4       met     72 min    16.3 GB
-jd_time_base         0    +54.5     +60.8    +735.8    +26.2    +716.7    +75.7    22,345  0       met     34 min    7.0 GB
+jd_state_streamer 5  0    +125.3    +57.1    +724.2    +22.0    +675.6    +98.7    46,692  4       met     109 min   19.6 GB
+jd_time_base 1       0    +54.5     +60.8    +735.8    +26.2    +716.7    +75.7    22,345  0       met     34 min    7.0 GB
+jd_time_base 2       0    +78.8     +58.9    +751.9    +28.3    +761.2    +131.8   22,406  0       met     42 min    7.6 GB
 ===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
 
-The control unit met every check at the first attempt. The streamer's third layout is of the RTL whose read-ahead hold after a drain ended at the bin 0 request of a reinitialized pulse. It met every check but hold at BC, which it missed by up to 4.0 ps on 32 data pins of its prefetch memories (46.4 ps in all), because the wires after detailed routing came out faster than the global-route estimate that hold repair works from, as for the gauge filter and the matched filter at 8 taps above. Its worst setup path starts at an input port, and its worst path between registers has +504.6 ps. The second attempt repaired hold to a margin of 35 ps and stopped in global route, where detailed placement could not place one of the inserted buffers (DPL-0036), so ``syn/config.mk`` keeps the margin of 20 ps and the miss stands. A layout of the RTL before the read side held its issue after a drain for pulses that were not launched (one register and one term of the issue decision fewer) met every check with the same flow, with +0.6 ps of hold at BC, 45,239 cells and 19.4 GB in detailed routing. The memory is the peak of detailed routing, which took 44 min for the control unit and 26 min for the streamer's third layout. Its fourth layout is of the current RTL, whose hold ends when the next pulse's entry reads reinitialized, and it met every check with the same flow and margin of 20 ps, in 72 min of which 44 min was detailed routing. The time base is of the current RTL, whose PPS countdown is placed against ``jd_tb_window``, and met every check in 34 min, of which 18 min was detailed routing. Its worst setup path starts at an input port of ``tb_regs_i``, and its worst path between registers (+80.7 ps) ends in the second stage of the placement window. Every other layout in the tables above was made while ``rst_ni`` was a false path and was not laid out again under these constraints.
+The control unit met every check at the first attempt. The streamer's third layout is of the RTL whose read-ahead hold after a drain ended at the bin 0 request of a reinitialized pulse. It met every check but hold at BC, which it missed by up to 4.0 ps on 32 data pins of its prefetch memories (46.4 ps in all), because the wires after detailed routing came out faster than the global-route estimate that hold repair works from, as for the gauge filter and the matched filter at 8 taps above. Its worst setup path starts at an input port, and its worst path between registers has +504.6 ps. The second attempt repaired hold to a margin of 35 ps and stopped in global route, where detailed placement could not place one of the inserted buffers (DPL-0036), so ``syn/config.mk`` keeps the margin of 20 ps and the miss stands. A layout of the RTL before the read side held its issue after a drain for pulses that were not launched (one register and one term of the issue decision fewer) met every check with the same flow, with +0.6 ps of hold at BC, 45,239 cells and 19.4 GB in detailed routing. The memory is the peak of detailed routing, which took 44 min for the control unit and 26 min for the streamer's third layout. Its fourth layout is of the RTL whose hold ends when the next pulse's entry reads reinitialized, before the read side marked the pulse after a refused launch, and it met every check with the same flow and margin of 20 ps, in 72 min of which 44 min was detailed routing. The fifth is of the current RTL and met every check at its first attempt with the same flow, at a peak of 19.6 GB in detailed routing beside the whole-design synthesis. The time base's first layout is of the RTL whose PPS countdown is placed against ``jd_tb_window`` and whose event operands still took their interval with the count, and met every check in 34 min, of which 18 min was detailed routing. Its second is of the current RTL, with the event operands' interval registers loaded in the preload cycle, and met every check at its first attempt. Every other layout in the tables above was made while ``rst_ni`` was a false path and was not laid out again under these constraints.
 
 Synthesis of the reduced layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -399,6 +401,10 @@ Target               Netlist                        Result
 ``make gate-smoke``  Release 1.1, third synthesis   Passed, 75 cell types equal to the PDK models, ``top_smoke`` passed
 ``make gate-e2e``    Release 1.1, third synthesis   Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
 ``make gate-chirp``  Release 1.1, third synthesis   Passed, ``chirp_smoke`` with 53,421 cycles, 4 traces, the same figures as on the RTL
+``make gate-reset``  Release 1.1, fourth synthesis  Passed, 0 errors in 20 + 400 cycles
+``make gate-smoke``  Release 1.1, fourth synthesis  Passed, 75 cell types equal to the PDK models, ``top_smoke`` passed
+``make gate-e2e``    Release 1.1, fourth synthesis  Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
+``make gate-chirp``  Release 1.1, fourth synthesis  Passed, ``chirp_smoke`` with 53,421 cycles, 4 traces, the same figures as on the RTL
 ``make gate-smoke``  Release 1.1, second synthesis  Passed, 75 cell types equal to the PDK models, ``top_smoke`` passed
 ``make gate-e2e``    Release 1.1, second synthesis  Passed, 60,977 cycles, 6 traces, the same figures as on the RTL
 ``make gate-chirp``  Release 1.1, second synthesis  Passed, ``chirp_smoke`` with 53,421 cycles, 4 traces, the same figures as on the RTL
@@ -410,7 +416,9 @@ The release 1.0 rows were run on the netlist of that release's ``make synth`` wi
 
 The release 1.1 rows were run with the testbenches of that release. The first synthesis is the release's first whole-design run of ``make synth`` (1,033,733 cells), on the RTL just before the compressor took its cycle parity from the capture. The second was made later on the RTL before the scheduler folded the launch descriptor's second one stage earlier, and its netlist has 1,033,577 standard cells of 75 types and 26 macros. On it, ``make gate-smoke JOBS=2`` passed in 23 min 32 s at a peak of 8.1 GB, beside a layout and another synthesis. Reading the liberty files, writing the cell functions into the netlist and the cell comparison took 13 s together, Verilator 12 min 36 s (8.1 GB, 1.0 GB of C++) and the C++ compile 10 min 52 s. ``make gate-e2e`` took 11 min 47 s and ``make gate-chirp`` 10 min 12 s, each below 100 MB and beside the other. The logs of ``top_e2e`` and ``chirp_smoke`` equal those of the RTL runs line for line, apart from Verilator's closing report, so the traces, records and phase-step errors (``top_e2e`` RMS 0.1754 mrad, peak 1.3104 mrad) are those of the RTL. ``chirp_points`` was also run on that bench before ``make gate-chirp`` took ``chirp_smoke``, and it passed in 10 min 8 s with the log of the RTL run (24 of 24 peaks on their own bin).
 
-The third synthesis is of the release's RTL, and its netlist has 1,034,888 standard cells of 75 types. On it, ``make gate-reset`` passed in 5 min 22 s at a peak of 11.3 GB with no layout beside it. ``make gate-smoke JOBS=2`` passed in 27 min 41 s at a peak of 8.2 GB, ``make gate-e2e`` in 11 min 47 s and ``make gate-chirp`` in 8 min 47 s, beside two layouts. The logs of ``top_e2e`` and ``chirp_smoke`` on it equal those of the RTL runs line for line, apart from Verilator's closing report.
+The third synthesis is of the release's RTL before the time base took each event operand's interval in the preload cycle and the streamer marked the pulse after a refused launch, and its netlist has 1,034,888 standard cells of 75 types. On it, ``make gate-reset`` passed in 5 min 22 s at a peak of 11.3 GB with no layout beside it. ``make gate-smoke JOBS=2`` passed in 27 min 41 s at a peak of 8.2 GB, ``make gate-e2e`` in 11 min 47 s and ``make gate-chirp`` in 8 min 47 s, beside two layouts. The logs of ``top_e2e`` and ``chirp_smoke`` on it equal those of the RTL runs line for line, apart from Verilator's closing report.
+
+The fourth synthesis is of the release's current RTL, and its netlist has 1,034,233 standard cells of 75 types. On it, ``make gate-reset`` passed in 6 min 6 s beside a layout, with its peak memory not recorded. ``make gate-smoke JOBS=2`` passed in 28 min 0 s at a peak of 8.2 GB, ``make gate-e2e`` in 7 min 31 s and ``make gate-chirp`` in 6 min 31 s, beside a layout. The trace summaries, phase-step errors and chirp comparison of ``top_e2e`` and ``chirp_smoke`` on it are those of the RTL runs.
 
 ``make gate-reset`` on the second synthesis stopped in the Icarus build with an allocation failure at the 9 GB memory limit that it was given beside the layout, after 1 min 7 s. The same Icarus build of the second half-band alone with the PDK cell models took 269 MB for 21,487 cells, which scales to about 13 GB for the whole netlist, and the limit was on the address space, not on resident memory. The passing run on the first synthesis took 5 min 38 s.
 
