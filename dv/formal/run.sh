@@ -19,6 +19,7 @@ declare -A limit_of=(
   [order]=${FORMAL_TIMEOUT_LONG:-1800}
   [reach_refused]=${FORMAL_TIMEOUT_LONG:-1800}
   [once]=${FORMAL_TIMEOUT_ONCE:-2400}
+  [reach_once]=${FORMAL_TIMEOUT_ONCE:-2400}
   [pc_buffer]=${FORMAL_TIMEOUT_PC_BUFFER:-3600}
   [pc_latency]=${FORMAL_TIMEOUT_LONG:-1800}
   [time_base_place_bmc]=${FORMAL_TIMEOUT_LONG:-1800}
@@ -27,6 +28,8 @@ declare -A limit_of=(
 # other jobs. In continuous integration it took 1,210 s on one machine and 1,491 s on a slower one,
 # where the latency proof took 617 s. Both limits leave twice that, although both proofs now merge
 # equivalent registers first and took 199 to 258 s and 83 to 90 s beside one other job.
+# reach_once runs the exactly-once harness to the depth of once, and in one continuous-integration
+# run on a machine that ran every job about twice as slowly it had no result within 480 s.
 # The time base's placement check to depth 79 took 258 to 313 s beside one other job, and ran past
 # 480 s in a continuous-integration run beside the gate-level simulations.
 
