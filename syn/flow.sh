@@ -86,15 +86,22 @@ if {$internal eq ""} {
   lappend summary [format "WC setup worst register to register %9.1f ps" $internal]
 }
 
-# Time the reset's release at the asynchronous pins on its own
+# Time the reset's release at the asynchronous pins on its own. A unit whose netlist has no
+# asynchronous set or clear pin has no release to time there: its rst_ni, if synthesis kept it,
+# reaches only data pins, which the setup and hold lines above time.
+set async_pins [all_registers -async_pins]
 foreach corner {WC BC} {
   foreach {check delay} {recovery max removal min} {
     if {!$::sta_recovery_removal_checks_enabled} {
       lappend summary "$corner $check not timed at this stage"
       continue
     }
+    if {[llength $async_pins] == 0} {
+      lappend summary "$corner $check no asynchronous pins"
+      continue
+    }
     set worst ""
-    foreach path [find_timing_paths -to [all_registers -async_pins] -path_delay $delay -scenes $corner \
+    foreach path [find_timing_paths -to $async_pins -path_delay $delay -scenes $corner \
         -group_path_count 1] {
       if {[$path check_role] ne $check} { continue }
       set slack [get_property $path slack]
@@ -149,15 +156,11 @@ corners() {
   fi
 }
 
-# Run each design through the stages
-for design in $designs; do
-  # Note the source version, because a layout outlives many commits
-  mkdir -p "$out/$design"
-  {
-    git -C "$root" rev-parse HEAD 2>/dev/null || echo "not a git checkout"
-    git -C "$root" status --porcelain 2>/dev/null
-  } > "$out/$design/source_version.txt"
-
+# Run each design through the stages. A layout that fails goes on to the next design, and the
+# layout run fails at the end when any design failed or its summary row misses a check.
+failed=""
+run_design() {
+  local design=$1
   for target in $targets; do
     echo "== flow: $design $target"
     flow "$design" "$target"
@@ -167,5 +170,39 @@ for design in $designs; do
       finish) corners "$design" finish 6_final.odb 6_final.sdc ;;
     esac
   done
+}
+for design in $designs; do
+  # Note the source version, because a layout outlives many commits
+  mkdir -p "$out/$design"
+  {
+    git -C "$root" rev-parse HEAD 2>/dev/null || echo "not a git checkout"
+    git -C "$root" status --porcelain 2>/dev/null
+  } > "$out/$design/source_version.txt"
+
+  if [ "$stage" = synth ]; then
+    run_design "$design"
+  else
+    # errexit does not act inside a condition, so the subshell sets it itself
+    set +e
+    (set -e; run_design "$design")
+    result=$?
+    set -e
+    if [ "$result" -ne 0 ]; then
+      echo "== flow: $design stopped with an error" >&2
+      failed="$failed $design"
+    fi
+  fi
   echo "== flow: $design reports in $out/$design/reports/asap7/$design/base"
 done
+
+# Check every layout of this run against the requirements: every net routed, no DRC violation, no
+# negative setup, hold, recovery or removal slack at either corner
+if [ "$stage" = pnr ]; then
+  status=0
+  python3 "$root/syn/pnr_summary.py" "$out" $designs || status=$?
+  if [ -n "$failed" ]; then
+    echo "== flow: the flow stopped with an error for$failed" >&2
+    exit 1
+  fi
+  exit $status
+fi

@@ -13,9 +13,11 @@ SLACK = re.compile(r"^(WC|BC) (setup|hold)\s+worst\s+(-?[0-9.]+) ps\s+total nega
                    r"\s+failing endpoints (\d+)$")
 INTERNAL = re.compile(r"^WC setup worst register to register(\s+-?[0-9.]+ ps|: no such path)$")
 RESET = re.compile(r"^(WC|BC) (recovery|removal)(?:\s+worst\s+(-?[0-9.]+) ps| (not timed at this stage)"
-                   r"| (no such path))$")
+                   r"| (no such path)| (no asynchronous pins))$")
 FEEDTHROUGH = re.compile(r"^input to output paths \d+$")
 RESET_CHECKS = ("WC recovery", "WC removal", "BC recovery", "BC removal")
+# A netlist without asynchronous set or clear pins has no release to time at them
+NO_PINS = "no pins"
 
 
 class ReportError(Exception):
@@ -65,6 +67,8 @@ def read_slacks(path):
             raise ReportError(f"{path.name} gives {check} twice")
         if match[3] is not None:
             reset[check] = float(match[3])
+        elif match[6]:
+            reset[check] = NO_PINS
         else:
             reset[check] = "not timed" if match[4] else "no path"
     else:
@@ -84,6 +88,11 @@ def worst_reset(reset, check):
     for reason in ("not timed", "no path"):
         if reason in values:
             return reason
+    if NO_PINS in values:
+        # The asynchronous pins are counted on the one netlist, so both corners must agree
+        if any(value != NO_PINS for value in values):
+            raise ReportError(f"{check} has asynchronous pins at one corner only")
+        return NO_PINS
     return min(values)
 
 
@@ -119,7 +128,7 @@ def read_layout(unit, route, report, timing, version, origin):
     source = read_version(version)
     release = [worst_reset(reset, check) for check in ("recovery", "removal")]
     met = drc == 0 and all(value >= 0 for value in slacks.values()) \
-        and all(isinstance(value, float) and value >= 0 for value in release)
+        and all(value == NO_PINS or (isinstance(value, float) and value >= 0) for value in release)
     return [unit, "yes", str(drc)] + [f"{slacks[key]:.1f}" for key in
                                       ("WC setup", "WC hold", "BC setup", "BC hold")] \
         + [value if isinstance(value, str) else f"{value:.1f}" for value in release] \
@@ -194,6 +203,9 @@ def main():
                   f" no recovery or removal slack)")
         elif len(line) > 3 and "no path" in line[7:9]:
             print(f"pnr summary: {line[0]} missed, its finish report found no recovery or removal path")
+        elif len(line) > 3 and NO_PINS in line[7:9]:
+            print(f"pnr summary: {line[0]} has no asynchronous set or clear pin, so no recovery or removal"
+                  f" check; its rst_ni reaches only data pins, if synthesis kept it")
     print(f"pnr summary: {len(units) - failed - missed} met, {missed} missed, {failed} without a result")
     return 1 if failed or missed else 0
 
