@@ -90,6 +90,18 @@ lint:
 	  -GLength=1024 -GPeriod=1024 -GInverse=1 -GInWidth=44 -GOutWidth=44 -GShift=22
 	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_pc_fft_rotate \
 	  -G Length=1024 -G Period=1024 -G Inverse=1 -G InWidth=44 -G OutWidth=44 -G Shift=22
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_pc_fft_rotate \
+	  -GLength=1024 -GPeriod=16 -GInverse=0 -GInWidth=30 -GOutWidth=30 -GShift=22
+	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_pc_fft_rotate \
+	  -G Length=1024 -G Period=16 -G Inverse=0 -G InWidth=30 -G OutWidth=30 -G Shift=22
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_pc_fft_stage \
+	  -GDelay=512 -GInWidth=15 -GRotate=0 -GRotateBit=0 -GInverse=0
+	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_pc_fft_stage \
+	  -G Delay=512 -G InWidth=15 -G Rotate=0 -G RotateBit=0 -G Inverse=0
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_pc_fft_stage \
+	  -GDelay=512 -GInWidth=45 -GRotate=1 -GRotateBit=8 -GInverse=1
+	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_pc_fft_stage \
+	  -G Delay=512 -G InWidth=45 -G Rotate=1 -G RotateBit=8 -G Inverse=1
 	@echo "== lint: clean"
 
 # Elaborate the whole design in Yosys

@@ -23,6 +23,15 @@ export VERILOG_TOP_PARAMS = Length 16 Inverse 1 InWidth 36 OutWidth 46 FracBits 
 else ifeq ($(DESIGN_NICKNAME),jd_pc_ifft_rotate)
 export DESIGN_NAME = jd_pc_fft_rotate
 export VERILOG_TOP_PARAMS = Length 1024 Period 1024 Inverse 1 InWidth 44 OutWidth 44 Shift 22
+else ifeq ($(DESIGN_NICKNAME),jd_pc_fft_rotate_last)
+export DESIGN_NAME = jd_pc_fft_rotate
+export VERILOG_TOP_PARAMS = Length 1024 Period 16 Inverse 0 InWidth 30 OutWidth 30 Shift 22
+else ifeq ($(DESIGN_NICKNAME),jd_pc_fft_line_512)
+export DESIGN_NAME = jd_pc_fft_stage
+export VERILOG_TOP_PARAMS = Delay 512 InWidth 15 Rotate 0 RotateBit 0 Inverse 0
+else ifeq ($(DESIGN_NICKNAME),jd_pc_ifft_line_512)
+export DESIGN_NAME = jd_pc_fft_stage
+export VERILOG_TOP_PARAMS = Delay 512 InWidth 45 Rotate 1 RotateBit 8 Inverse 1
 
 # Synthesis of the compressor's inverse engine alone
 else ifeq ($(DESIGN_NICKNAME),jd_pc_ifft)
@@ -79,6 +88,10 @@ export CORE_UTILIZATION ?= 15
 else ifeq ($(DESIGN_NICKNAME),jd_pc_hmem)
 export CORE_UTILIZATION ?= 15
 else ifeq ($(DESIGN_NICKNAME),jd_pc_blocks)
+export CORE_UTILIZATION ?= 25
+else ifeq ($(DESIGN_NICKNAME),jd_pc_fft_line_512)
+export CORE_UTILIZATION ?= 20
+else ifeq ($(DESIGN_NICKNAME),jd_pc_ifft_line_512)
 export CORE_UTILIZATION ?= 25
 endif
 export CORE_UTILIZATION ?= 40

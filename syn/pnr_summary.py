@@ -8,7 +8,8 @@ from pathlib import Path
 UNITS = ("jd_adc_capture jd_dc_mixer jd_dc_hb1 jd_dc_hb2 jd_dc_mf_8taps jd_phase_demod_1stage "
          "jd_state_streamer jd_gauge_filter jd_trace_packer jd_time_base jd_pps_servo jd_pulse_scheduler "
          "jd_control jd_chirp_gen jd_pc_fft_16 jd_pc_ifft_16 jd_pc_ifft_rotate jd_pc_blocks jd_pc_hmem "
-         "jd_pc_product jd_pc_outbuf jd_pc_flags jd_pc_events jd_pc_output").split()
+         "jd_pc_product jd_pc_outbuf jd_pc_flags jd_pc_events jd_pc_output jd_pc_fft_rotate_last "
+         "jd_pc_fft_line_512 jd_pc_ifft_line_512").split()
 SLACK = re.compile(r"^(WC|BC) (setup|hold)\s+worst\s+(-?[0-9.]+) ps\s+total negative\s+(-?[0-9.]+) ps"
                    r"\s+failing endpoints (\d+)$")
 INTERNAL = re.compile(r"^WC setup worst register to register(\s+-?[0-9.]+ ps|: no such path)$")
