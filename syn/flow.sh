@@ -157,6 +157,14 @@ corners() {
   fi
 }
 
+# Leave the output folder out of the source version when it lies inside the tree
+status_paths=(.)
+inside=$(realpath -m --relative-to="$root" "$out")
+case $inside in
+  ..|../*) ;;
+  *) status_paths+=(":(exclude)$inside") ;;
+esac
+
 # Run each design through the stages. A layout that fails goes on to the next design, and the
 # layout run fails at the end when any design failed or its summary row misses a check.
 failed=""
@@ -177,7 +185,7 @@ for design in $designs; do
   mkdir -p "$out/$design"
   {
     git -C "$root" rev-parse HEAD 2>/dev/null || echo "not a git checkout"
-    git -C "$root" status --porcelain 2>/dev/null
+    git -C "$root" status --porcelain -- "${status_paths[@]}" 2>/dev/null
   } > "$out/$design/source_version.txt"
 
   if [ "$stage" = synth ]; then
