@@ -157,12 +157,17 @@ corners() {
   fi
 }
 
-# Leave the output folder out of the source version when it lies inside the tree
+# Leave the output folder out of the source version when it lies inside the tree and holds no
+# tracked file
 status_paths=(.)
 inside=$(realpath -m --relative-to="$root" "$out")
 case $inside in
-  ..|../*) ;;
-  *) status_paths+=(":(exclude)$inside") ;;
+  .|..|../*) ;;
+  *)
+    if [ -z "$(git -C "$root" ls-files -- ":(literal)$inside" 2>/dev/null)" ]; then
+      status_paths+=(":(exclude,literal)$inside")
+    fi
+    ;;
 esac
 
 # Run each design through the stages. A layout that fails goes on to the next design, and the
@@ -185,13 +190,13 @@ for design in $designs; do
   mkdir -p "$out/$design"
   {
     git -C "$root" rev-parse HEAD 2>/dev/null || echo "not a git checkout"
-    git -C "$root" status --porcelain -- "${status_paths[@]}" 2>/dev/null
+    git -C "$root" status --porcelain -- "${status_paths[@]}" 2>/dev/null || true
   } > "$out/$design/source_version.txt"
 
   if [ "$stage" = synth ]; then
     run_design "$design"
   else
-    # errexit does not act inside a condition, so the subshell sets it itself
+    # Run the design outside any condition, because errexit is ignored in a tested subshell
     set +e
     (set -e; run_design "$design")
     result=$?
@@ -199,6 +204,7 @@ for design in $designs; do
     if [ "$result" -ne 0 ]; then
       echo "== flow: $design stopped with an error" >&2
       failed="$failed $design"
+      continue
     fi
   fi
   echo "== flow: $design reports in $out/$design/reports/asap7/$design/base"

@@ -80,6 +80,10 @@ def read_slacks(path):
         reset = dict.fromkeys(RESET_CHECKS, "not timed")
     elif len(reset) != len(RESET_CHECKS):
         raise ReportError(f"{path.name} lacks a corner of recovery or removal")
+
+    # The asynchronous pins are counted once on the netlist, so all four lines must agree
+    if NO_PINS in reset.values() and any(value != NO_PINS for value in reset.values()):
+        raise ReportError(f"{path.name} has asynchronous pins for some reset lines only")
     return slacks, reset
 
 
@@ -90,9 +94,6 @@ def worst_reset(reset, check):
         if reason in values:
             return reason
     if NO_PINS in values:
-        # The asynchronous pins are counted on the one netlist, so both corners must agree
-        if any(value != NO_PINS for value in values):
-            raise ReportError(f"{check} has asynchronous pins at one corner only")
         return NO_PINS
     return min(values)
 
@@ -205,8 +206,8 @@ def main():
         elif len(line) > 3 and "no path" in line[7:9]:
             print(f"pnr summary: {line[0]} missed, its finish report found no recovery or removal path")
         elif len(line) > 3 and NO_PINS in line[7:9]:
-            print(f"pnr summary: {line[0]} has no asynchronous set or clear pin, so no recovery or removal"
-                  f" check; its rst_ni reaches only data pins, if synthesis kept it")
+            print(f"pnr summary: {line[0]} has no asynchronous set or clear pin, so its finish report times no"
+                  f" recovery or removal")
     print(f"pnr summary: {len(units) - failed - missed} met, {missed} missed, {failed} without a result")
     return 1 if failed or missed else 0
 
