@@ -77,7 +77,7 @@ lint:
 	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_dc_mf -G Taps=8
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_phase_demod -GStages=1
 	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_phase_demod -G Stages=1
-	@echo "== lint: reduced layouts of the compressor's FFT engines"
+	@echo "== lint: reduced layouts of the compressor's FFT engines and its rotation and stage layouts"
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_pc_fft -GLength=64
 	slang --quiet -Wextra -Werror -f $(SIM_MODELS_F) -f $(RTL_F) --top jd_pc_fft -G Length=64
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM syn/lint.vlt -f $(SIM_MODELS_F) -f $(RTL_F) --top-module jd_pc_fft -GLength=16
