@@ -23,11 +23,13 @@ Command                                     Result
 ``make gate-chirp``                         Test ``chirp_smoke`` on the bench that ``make gate-smoke`` built
 ==========================================  ===============================================================
 
-``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC follows, then the worst recovery and removal slack at each corner over the paths that end at an asynchronous set or clear pin, then the number of paths from an input straight to an output, and last the worst paths. The setup and hold lines leave recovery and removal out. In ``jd_timing_synth.txt`` the recovery and removal lines say that these checks are not timed at that stage (see Constraints). The script stops with an error when a flow step fails or a timing report is missing. The timing steps print STA-1140 warnings, because both corners read the fakeram libraries, and STA-1111 warnings, which the Checks not run section explains.
+``JD_DESIGN`` can hold a list of names, which are run one after the other. A name is a module, run at full size, or one of the reduced layouts that ``syn/config.mk`` defines. ``NUM_CORES`` sets the threads of each OpenROAD step (4 by default). You can read the reports of a design in ``$(BUILD)/syn/<design>/reports/asap7/<design>/base``. The first lines of ``jd_timing_synth.txt`` (after synthesis), ``jd_timing_cts.txt`` (after the clock tree) and ``jd_timing_finish.txt`` (after routing) give the worst slack, the total negative slack and the number of failing endpoints for setup and hold at each corner. The worst register-to-register setup slack at WC follows, then the worst recovery and removal slack at each corner over the paths that end at an asynchronous set or clear pin, then the number of paths from an input straight to an output, and last the worst paths. The setup and hold lines leave recovery and removal out. In ``jd_timing_synth.txt`` the recovery and removal lines say that these checks are not timed at that stage (see Constraints). A netlist without any asynchronous set or clear pin has no reset release to time there, and its recovery and removal lines say "no asynchronous pins". This is the case of the spectral product, whose only reset register, the valid pipeline, feeds assertions alone and is removed by synthesis. Its ``rst_ni`` reaches no pin at all.
 
-``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. Its recovery and removal columns give the worst slack of each check over both corners. A finish report without recovery and removal lines shows "not timed" in both columns and counts as missed, and a line below the table names the layout. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. A build folder does not outlive its machine, so ``make pnr-keep`` copies these reports, the finish and DRC reports and the synthesis statistics of each finished layout to ``syn/layouts/<design>``, with the SHA-1 and size of the routed databases in place of the databases themselves, and the copies are committed. ``make pnr-summary`` takes a unit's row from its build folder when that holds a routed layout and from the kept copy otherwise, and its last column says which. The last column gives the commit that the layout was started from, with ``+changes`` when the tree had local changes, as ``source_version.txt`` in the design's build folder records it. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
+``make pnr`` runs the designs one after the other. When a flow step fails or a timing report is missing, the design is marked failed and the run goes on to the next one. At the end it prints the summary of ``make pnr-summary`` for the designs it ran, taken from the build folder alone, and fails if a design was marked failed or a row misses a check. ``make pnr`` therefore passes only if every layout it ran is routed, has no DRC violation and meets setup, hold, recovery and removal at both corners. ``make synth`` stops at the first error. The timing steps print STA-1140 warnings, because both corners read the fakeram libraries, and STA-1111 warnings, which the Checks not run section explains.
 
-Layout takes far longer than synthesis. The phase demodulator (40,715 cells) needed 1.0 GB in placement and more than 12 GB in detailed routing, so you should run only one layout at a time on a shared machine.
+``make pnr-summary`` reads the route and finish metrics and ``jd_timing_finish.txt`` of every unit and fails when a report is missing, a line cannot be parsed, or a unit misses a check. Its recovery and removal columns give the worst slack of each check over both corners. A finish report without recovery and removal lines shows "not timed" in both columns and counts as missed, and a line below the table names the layout. A layout without asynchronous pins shows "no pins" in both columns, which is not a miss, and a line below the table names it too. It prints a row for every unit and reduced layout, and a unit without a finished layout gets a row that says so. A build folder does not outlive its machine, so ``make pnr-keep`` copies these reports, the finish and DRC reports and the synthesis statistics of each finished layout to ``syn/layouts/<design>``, with the SHA-1 and size of the routed databases in place of the databases themselves, and the copies are committed. ``make pnr-summary`` takes a unit's row from its build folder when that holds a routed layout and from the kept copy otherwise, and its last column says which. The source column gives the commit that the layout was started from, with ``+changes`` when the tree had local changes, as ``source_version.txt`` in the design's build folder records it. Its cell count is that of the finished layout without filler cells, so it includes tap cells, buffers and the macros. You can name units after the build folder when you call ``syn/pnr_summary.py`` yourself. The script looks for each unit in a folder of its own name, so layouts made in separate build folders can be summarized together through a folder of symbolic links to them.
+
+Layout takes far longer than synthesis. The phase demodulator (40,715 cells) needed 1.0 GB in placement and more than 12 GB in detailed routing, so you should run layouts side by side only as far as the memory allows.
 
 Flow settings
 -------------
@@ -39,14 +41,22 @@ SYNTH_HDL_FRONTEND         slang                                      The RTL is
 SYNTH_ARGS                 ``-noabc``                                 Cells are mapped once, by the final ABC pass
 SYNTH_MEMORY_MAX_BITS      4096                                       A larger array must be a macro
 SYNTH_HIERARCHICAL         1                                          ABC maps each module on its own
-ADDITIONAL_LEFS, _LIBS     fakeram7_256x256, fakeram_256x64           The shapes of the RAM wrapper
+ADDITIONAL_LEFS, _LIBS     fakeram7_256x256, fakeram_256x64,          The shapes of the RAM wrapper
+                           fakeram_256x128, fakeram7_2048x39
 CORNER                     WC                                         Synthesis maps to the slow cells
 CORNERS                    WC, BC                                     Both corners are timed
 CORE_UTILIZATION           40 %                                       Room for hold buffers and routing
+                           8 % event queue, 15 % H memory and         The event queue's 1,680 pins must fit on the core's
+                           output buffer, 20 % flags and forward      edge, and each tall macro must fit in its core
+                           delay line, 25 % block former and
+                           inverse delay line
 PLACE_DENSITY              0.60
 MACRO_PLACE_HALO           2 µm x 2 µm
-HOLD_SLACK_MARGIN          20 ps                                      Routed wires come out faster than the estimate
+HOLD_SLACK_MARGIN          20 ps, 35 ps for the matched filter        Routed wires come out faster than the estimate
+                           at 8 taps                                  that hold repair works from
 =========================  =========================================  ===================================================
+
+Hold repair works from the wires that global routing estimates, and the wires extracted after detailed routing come out a few picoseconds faster. A fakeram macro needs 50 ps of hold on its data pins, more than the clock-to-output delay of a flip-flop at the fast corner, so the paths from a register straight to a macro data pin need hold buffers, and without a margin some of them missed by up to 5.5 ps at BC in earlier layouts (gauge filter) and by 0.7 ps with a margin of 20 ps (matched filter at 8 taps). A margin of 35 ps for the streamer made detailed placement fail to place an inserted buffer (DPL-0036), so the wider margin is kept for the one layout that needs it.
 
 The corners are those of the PDK's libraries: WC is the SS library at 0.63 V and 100 °C, and BC is the FF library at 0.77 V and 25 °C. Note that the fakeram macros have one Liberty file, which is used at both corners.
 
@@ -59,7 +69,7 @@ Both input delays count from the clock pin of one flip-flop of the unit (``-refe
 
 A unit's ``rst_ni`` carries the top level's synchronized reset. Each unit layout times its release at every asynchronous set and clear pin, as recovery against the maximum delay and as removal against the minimum delay, at both corners, and ``jd_timing_cts.txt`` and ``jd_timing_finish.txt`` give the worst slack of each. Synthesis, of a unit or of the whole design, does not time recovery and removal, because the reset net is not buffered before placement. At the top level ``rst_ni`` is a false path from the port, because it reaches only the reset synchronizer, whose release is asynchronous by design. The path from the synchronizer's flip-flops to the ``rst_ni`` of each unit is therefore timed by no run. The unit budgets are what that path must meet in the integration, and no layout of the top level exists to check it.
 
-Most layouts in the layout tables below were made with an earlier rule, which counts both input delays from the clock port, and the notes of each table name the layouts that count them from a flip-flop. The earlier rule is stricter for hold at the inputs and more lenient for setup at the inputs, by the clock latency at the reference flip-flop, so the input setup slacks of those layouts do not carry over to the current constraints. Their flow added hold buffers on the inputs to cover the clock insertion delay (about 225 ps at BC in the phase demodulator), most of which the full design would not need.
+Layouts made before this rule counted both input delays from the clock port. That rule is stricter for hold at the inputs and more lenient for setup at the inputs, by the clock latency at the reference flip-flop, and its layouts needed hold buffers on the inputs to cover the clock insertion delay (about 225 ps at BC in the phase demodulator), most of which the full design would not need. Every layout in the layout table below counts them from a flip-flop.
 
 Reduced layouts
 ---------------
@@ -120,15 +130,23 @@ Layout (``JD_DESIGN``)     Module            Parameters                         
                                              OutWidth = 46, FracBits = 12
 ``jd_pc_ifft_rotate``      jd_pc_fft_rotate  Length = Period = 1,024, Inverse = 1,     Last rotation of the inverse engine,
                                              InWidth = OutWidth = 44, Shift = 22       full size
+``jd_pc_fft_rotate_last``  jd_pc_fft_rotate  Length = 1,024, Period = 16,              Last rotation of the forward engine,
+                                             InWidth = OutWidth = 30, Shift = 22       full size
+``jd_pc_fft_line_512``     jd_pc_fft_stage   Delay = 512, InWidth = 15                 First butterfly of the forward engine with
+                                                                                       its delay line in a fakeram_256x64
+``jd_pc_ifft_line_512``    jd_pc_fft_stage   Delay = 512, InWidth = 45, Rotate = 1,    Last butterfly of the inverse engine with
+                                             RotateBit = 8, Inverse = 1                its delay line in a fakeram7_256x256
 =========================  ================  ========================================  ==========================================
 
 Three parts are past 40,000 cells on their own (see Synthesis of the compressor's modules below): the forward engine (118,953 cells at 1,024 points and 47,027 at 64), the inverse engine (156,478 at 1,024 and 84,969 at 64) and the spectral multiply ``jd_pc_spec`` (40,387). Each rotation holds four multipliers, of 2,200 to 3,400 cells each in the forward engine at 64 points and of 4,600 to 5,400 in the inverse engine at 1,024. An engine therefore stays under 40,000 cells only at 16 points, where it has one rotation.
 
-The engines at 16 points keep the stage and rotation modules of the full engines. ``jd_pc_ifft_16`` has the inverse engine's first butterfly, with its delay of 1 and its 37-bit add in one cycle, the split butterflies of delays 2, 4 and 8, a rotation of 38-bit parts and the flop delay lines. ``jd_pc_fft_16`` has the forward engine's first rotation, from 17 to 24 bits, and butterflies of 16 to 26 bits. At 16 points the word widths, twiddle periods and latency differ from the full engines, so the reduced engines are for layout only. Their delay lines are all in flops, so no layout of the compressor contains an FFT delay line in a RAM macro. The inverse engine's rotations grow with its words, and the last one, with 44-bit parts, the 36-bit high add and the twiddle table of period 1,024, is laid out alone at full size as ``jd_pc_ifft_rotate``. The forward engine's wider rotations, of 26 to 30 bits, are not laid out.
+The engines at 16 points keep the stage and rotation modules of the full engines. ``jd_pc_ifft_16`` has the inverse engine's first butterfly, with its delay of 1 and its 37-bit add in one cycle, the split butterflies of delays 2, 4 and 8, a rotation of 38-bit parts and the flop delay lines. ``jd_pc_fft_16`` has the forward engine's first rotation, from 17 to 24 bits, and butterflies of 16 to 26 bits. At 16 points the word widths, twiddle periods and latency differ from the full engines, so the reduced engines are for layout only. Their delay lines are all in flops. The rotations grow with their words, and the widest of each engine is laid out alone at full size: the inverse engine's last, with 44-bit parts, the 36-bit high add and the twiddle table of period 1,024, as ``jd_pc_ifft_rotate``, and the forward engine's last, with 30-bit parts, as ``jd_pc_fft_rotate_last``. The forward engine's other rotations of 26 and 28 bits are the same module with narrower words and are not laid out.
+
+A delay line of more than 4,096 bits packs two samples per word of a RAM macro. The forward engine's first butterfly, with 511 samples of 32 bits in a ``fakeram_256x64``, and the inverse engine's last, with its split 46-bit add and 510 samples of 92 bits in a ``fakeram7_256x256``, are laid out at full size as ``jd_pc_fft_line_512`` and ``jd_pc_ifft_line_512``. The other macro delay lines (the forward engine's at delays 256 and 128 in ``fakeram_256x128`` macros and the inverse engine's at 64 to 256) are the same module with other depths and widths and are not laid out.
 
 ``jd_pc_spec`` holds two copies of ``jd_pc_product``, one per channel, beside the H addressing, the X delay and the block settings (about 1,100 cells together). Only ``jd_pc_product`` is laid out, so those parts of ``jd_pc_spec`` are in no layout.
 
-``make lint`` lints the forward engine at 16 and 64 points, the inverse engine at 16 and the rotation, each as the top module. The forward and inverse engines at 64 and 1,024 points are simulated in the FFT testbench, while the configurations at 16 points and the rotation alone are not simulated.
+``make lint`` lints the forward engine at 16 and 64 points, the inverse engine at 16, both rotations and both butterfly stages, each as the top module. The forward and inverse engines at 64 and 1,024 points are simulated in the FFT testbench, while the configurations at 16 points and the rotations and stages alone are not simulated.
 
 Results
 -------
@@ -205,104 +223,50 @@ top level           515
 
 The downconverter's cells split into the matched filter (135,418), the mixer with its sine tables (22,387), the second half-band (20,616) and the first half-band (14,084).
 
-Layout of the units
-~~~~~~~~~~~~~~~~~~~
+Layouts of the units
+~~~~~~~~~~~~~~~~~~~~
 
-Each unit was laid out alone with ``make pnr JD_DESIGN=<unit>`` on four or six threads. Slacks are in picoseconds, with propagated clocks and extracted parasitics. In this table and in that of release 1.1, "met" covers routing, DRC, setup and hold. None of these layouts timed the release of ``rst_ni``, which was a false path when they were made, so ``make pnr-summary`` prints each kept row as missed. A number in parentheses tells the layouts of one unit apart, and the RTL column gives the version that each layout was made from.
+The table gives the layout of every unit and reduced layout that ``make pnr`` runs, on the current RTL and constraints, with the release of ``rst_ni`` timed as recovery and removal. Its slack, cell, macro, source and result columns are the output of ``make pnr-summary`` from the reports that ``make pnr-keep`` copied to ``syn/layouts``, and the time and memory columns are from the runs. Slacks are in picoseconds, with propagated clocks and extracted parasitics, and recovery and removal are the worst slack of each check over both corners.
 
-============  ==============================================================================================
-RTL           Meaning
-============  ==============================================================================================
-release       The unit's files, with the packages and wrappers it uses, are those of the release
-same logic    The files differ from the release only in text that does not reach the unit's netlist
-earlier       The unit's logic has changed since the layout
-not recorded  The version was not kept
-============  ==============================================================================================
+=====================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ===============  ============  ============  ======
+Layout                 DRC  WC setup  WC hold  BC setup  BC hold  Recovery  Removal  Cells   Macros  Source           Time (min)    Peak (GB)     Result
+=====================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ===============  ============  ============  ======
+jd_adc_capture         0    +305.6    +63.4    +846.2    +27.1    +884.7    +90.9    11,673  0       101b636          50            4.0           met
+jd_dc_mixer            0    +190.7    +59.4    +802.0    +25.8    +966.4    +85.5    23,519  0       8a65764          84            7.6           met
+jd_dc_hb1              0    +263.8    +52.1    +884.6    +17.4    +1,001.1  +87.1    13,952  0       8a65764          36            5.0           met
+jd_dc_hb2              0    +81.9     +54.0    +753.6    +24.2    +1,007.2  +74.2    22,785  0       8a65764          59            7.6           met
+jd_dc_mf_8taps         0    +609.0    +50.3    +942.3    +5.0     +909.4    +119.0   40,100  1       101b636          not recorded  11.6          met
+jd_phase_demod_1stage  0    +387.2    +51.1    +1,098.2  +13.7    +734.1    +97.6    32,196  0       101b636          not recorded  9.2           met
+jd_state_streamer      0    +125.3    +57.1    +724.2    +22.0    +675.6    +98.7    46,692  4       0e302c5          109           19.6          met
+jd_gauge_filter        0    +687.0    +54.7    +1,021.0  +11.1    +823.4    +112.5   14,419  1       8a65764          49            5.1           met
+jd_trace_packer        0    +197.9    +77.6    +784.3    +11.3    +1,041.6  +91.6    12,794  1       8a65764          52            5.6           met
+jd_time_base           0    +78.8     +58.9    +751.9    +28.3    +761.2    +131.8   22,406  0       8a65764          62            6.8           met
+jd_pps_servo           0    +512.1    +52.8    +932.6    +20.2    +732.8    +83.9    24,459  0       8a65764          58            7.1           met
+jd_pulse_scheduler     0    +42.1     +53.0    +720.4    +20.9    +725.7    +101.7   26,962  0       8a65764          71            7.9           met
+jd_control             0    +412.4    +62.4    +878.2    +25.5    +674.4    +124.5   36,199  0       8a65764          129           10.4          met
+jd_chirp_gen           0    +622.5    +62.1    +983.1    +29.8    +1,003.9  +92.2    23,455  0       8a65764          61            7.3           met
+jd_pc_fft_16           0    +471.7    +82.3    +910.1    +37.9    +1,032.9  +96.3    18,928  0       8a65764          43            5.6           met
+jd_pc_ifft_16          0    +281.8    +83.7    +801.8    +37.8    +1,053.7  +82.3    36,782  0       4a526fb+changes  71            10.5          met
+jd_pc_ifft_rotate      0    +607.8    +82.5    +951.1    +37.0    +1,244.3  +87.0    28,304  0       8a65764          72            8.4           met
+jd_pc_blocks           0    +647.6    +67.8    +1,010.7  +11.0    +1,065.7  +76.4    5,704   1       101b636          not recorded  not recorded  met
+jd_pc_hmem             0    +792.7    +104.5   +1,037.6  +65.8    +1,120.9  +82.1    4,778   2       8a65764          23            5.1           met
+jd_pc_product          0    +427.8    +100.8   +879.4    +49.5    no pins   no pins  20,275  0       101b636          61            6.3           met
+jd_pc_outbuf           0    +671.7    +70.7    +997.9    +10.2    +1,162.1  +85.9    4,590   1       8a65764          17            2.6           met
+jd_pc_flags            0    +752.1    +85.6    +1,045.7  +16.9    +1,143.0  +98.8    1,491   1       8a65764          10            1.7           met
+jd_pc_events           0    +170.1    +89.7    +481.0    +40.4    +1,003.1  +95.8    2,630   0       101b636          not recorded  not recorded  met
+jd_pc_output           0    +849.4    +86.5    +1,081.0  +39.7    +996.9    +77.6    1,456   0       8a65764          6             1.3           met
+jd_pc_fft_rotate_last  0    +602.8    +81.8    +972.4    +36.8    +1,270.2  +86.3    18,021  0       8a65764          36            5.4           met
+jd_pc_fft_line_512     0    +667.6    +74.1    +1,017.1  +11.7    +1,249.1  +93.1    2,444   1       3f2dd76          not recorded  not recorded  met
+jd_pc_ifft_line_512    0    +383.4    +83.8    +887.4    +15.0    +1,134.4  +99.9    6,888   1       3f2dd76          not recorded  not recorded  met
+=====================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ===============  ============  ============  ======
 
-The flow writes the commit it was started from, with any local changes, to ``source_version.txt`` in each design's build folder, and ``make pnr-summary`` prints it. The rows marked "printed" in the last column were printed by ``make pnr-summary`` from the build folders of the release's layouts, each started from a commit with the release's RTL. The build folders of the other layouts were not kept, so their rows were read from the flow's reports when each layout finished, and ``make pnr-summary`` cannot print them again. For the layouts that predate ``source_version.txt``, the RTL column was found by comparing each unit's files between the version they were started from and the release.
+Every layout in the table was made by ``make pnr BUILD=<folder> JD_DESIGN=<layout>`` in a build folder of its own, on two or three threads (``NUM_CORES``) with up to four layouts side by side on a machine of 8 cores and 24 GB, and the state streamer on four threads beside the whole-design synthesis. The times are therefore those of a loaded machine and not of one layout alone. Time is the wall-clock time of the command and peak memory the largest resident set of any of its steps, both as GNU time (``time -v``) gives them, and "not recorded" marks the runs for which they were not noted. No layout missed a check, and no setting was changed for any of them.
 
-=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========  ========
-Layout                     RTL           Routed  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result    Summary
-=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========  ========
-jd_adc_capture (1)         earlier       yes     0    +447.9    +21.3    +932.7    +24.1    11,820  0       met       not kept
-jd_adc_capture (2)         release       yes     0    +305.3    +58.9    +839.7    +24.1    11,565  0       met       printed
-jd_dc_mixer (1)            release       yes     0    +400.3    +60.7    +921.7    +26.4    22,794  0       met       not kept
-jd_dc_mixer (2)            release       yes     0    +302.1    +60.7    +854.6    +25.8    22,233  0       met       printed
-jd_dc_hb1                  release       yes     0    +271.7    +55.0    +894.2    +22.9    15,029  0       met       not kept
-jd_dc_hb2                  release       yes     0    +33.2     +53.3    +751.6    +21.7    23,541  0       met       not kept
-jd_dc_mf_8taps (1)         release       yes     0    +615.2    +40.1    +940.5    -0.7     37,047  1       missed    printed
-jd_dc_mf_8taps (2)         release       yes     0    +617.5    +65.2    +941.5    +10.3    37,252  1       met       printed
-jd_phase_demod_1stage      release       yes     0    +339.8    +50.2    +1,091.9  +19.8    34,937  0       met       not kept
-jd_state_streamer (1)      same logic    no                                                         4       stopped   not kept
-jd_state_streamer (2)      release       yes     0    +286.0    +52.1    +794.6    +22.0    44,892  4       met       not kept
-jd_gauge_filter (1)        not recorded  yes     0    +686.4    +43.8    +1,065.4  -5.5     15,395  1       missed    not kept
-jd_gauge_filter (2)        release       yes     0    +676.6    +54.6    +1,054.0  +8.2     15,699  1       met       not kept
-jd_trace_packer (1)        same logic    yes     0    +484.3    +27.3    +931.3    +19.1    14,017  1       met       not kept
-jd_trace_packer (2)        release       yes     0    +304.0    +81.3    +847.9    +19.9    12,499  1       met       printed
-jd_time_base (1)           earlier       yes     0    +95.2     +58.6    +891.6    +28.8    22,303  0       met       not kept
-jd_time_base (2)           release       yes     0    +76.2     +51.7    +834.4    +25.7    22,132  0       met       not kept
-jd_time_base (3)           release       yes     0    +79.9     +62.8    +764.9    +26.1    20,831  0       met       printed
-jd_pps_servo               release       yes     0    +530.5    +50.4    +1,025.5  +18.4    26,497  0       met       not kept
-jd_pps_servo (2)           release       yes     0    +502.8    +50.1    +923.4    +19.1    24,439  0       met       printed
-jd_pulse_scheduler         release       yes     0    +42.7     +55.5    +793.4    +21.3    25,454  0       met       not kept
-jd_control                 release       yes     0    +448.4    +53.9    +901.7    +22.7    29,080  0       met       not kept
-=========================  ============  ======  ===  ========  =======  ========  =======  ======  ======  ========  ========
+The source column names the commit that each layout was started from. The RTL and ``syn/constraint.sdc`` are the same at every commit in it as at the current one, and ``syn/config.mk`` differs only by the settings of the layouts added since. The flow script differs only in the list of layouts, in the reports of a netlist without asynchronous pins, in going on after a failed design and in the source version, which leave the flow steps and the timing of a netlist with asynchronous pins as they were. The ``+changes`` of the inverse engine at 16 points marks its build folder, which lay inside the checkout and is the only change that its ``source_version.txt`` lists. The flow now leaves its own output folder out of the source version. A layout made again from an unchanged design gives the same reports and a routed database of the same SHA-1, as the control unit, the time base, the forward engine at 16 points, the output buffer, the flags and the output stage did at two commits each.
 
-In this table "release" is release 1.0. Release 1.1 changed the capture unit, the mixer, the matched filter, the trace packer, the time base, the scheduler and the control unit, so their layouts above are of the earlier RTL. The layouts of release 1.1 follow in their own table. The PPS servo, whose RTL release 1.1 keeps, was laid out again with the input delays counted from a flip-flop clock pin as ``jd_pps_servo (2)``, on two threads beside other jobs, in 2 h 21 min. Every unit and reduced layout has a layout of release 1.0 that met setup and hold at both corners, with every net routed and no DRC violation. The gauge filter and the matched filter at 8 taps missed hold at BC by a few picoseconds at their first attempt and met at their second, with a wider hold margin. The state streamer's first attempt stopped in clock tree synthesis, and its second met every check.
+The state streamer (19.6 GB) was not laid out again after these changes of the flow script, and the inverse engine at 16 points was not laid out again from a clean tree.
 
-Capture (2), the state streamer (2), both matched filter layouts, the trace packer (2), the time base (3) and the mixer (2) count the input delays from a flip-flop clock pin, as the Constraints section describes. The other layouts were made with the earlier rule, which counts them from the clock port. The mixer (1), both half-band filters, the phase demodulator at one stage, the PPS servo, the control unit, the scheduler and the time base (2) met every check at the first attempt on the release's RTL. The two half-band filters, the PPS servo and the control unit ran on six threads beside other jobs at a load average of 8 to 27, and the half-bands took 44 and 56 min, the servo 29 min and the control unit 41 min. The phase demodulator at one stage took 28 min of run time, the mixer (1) 25 min, the scheduler 30 min on six threads and the time base (2) 25 min. The first time base layout (41 min) is of the RTL before the restart of a sequence that meets an ADDEND write was added, and it met every check too. On six threads with no other job, capture (2) took 13 min 50 s at a peak of 4.8 GB, the trace packer (2) 22 min 20 s at 6.5 GB, of which 12 min was detailed routing, the time base (3) 29 min 46 s at 7.6 GB and the mixer (2) 33 min 19 s at 8.4 GB. The mixer (2) needed 5 hold buffers and the other three none. The time base (3) and the mixer (2) were laid out again from the release so that ``make pnr-summary`` can print their rows.
-
-Layouts of release 1.1
-~~~~~~~~~~~~~~~~~~~~~~
-
-The layouts below count the input delays from a flip-flop clock pin. They were made on four threads beside a synthesis, gate-level runs or another layout. In this table "release" is release 1.1. ``make pnr-keep`` copied the reports of every layout in it to ``syn/layouts``, so ``make pnr-summary`` prints each row from any clone, with the commit that the layout was started from.
-
-=========================  ==========  ===  ========  =======  ========  =======  ======  ======  ======  ========  =======
-Layout                     RTL         DRC  WC setup  WC hold  BC setup  BC hold  Cells   Macros  Result  Time      Memory
-=========================  ==========  ===  ========  =======  ========  =======  ======  ======  ======  ========  =======
-jd_dc_hb1                  earlier     0    +270.7    +55.1    +881.1    +22.3    13,940  0       met     26 min    5.1 GB
-jd_dc_hb2                  earlier     0    +82.6     +53.5    +752.8    +21.9    22,774  0       met     43 min    7.9 GB
-jd_gauge_filter            same logic  0    +607.4    +52.8    +986.8    +8.4     14,402  1       met     28 min    5.5 GB
-jd_chirp_gen               release     0    +731.0    +61.1    +1,030.2  +29.0    23,454  0       met     31 min    7.8 GB
-jd_control                 release     0    +401.4    +62.2    +873.8    +26.3    36,198  0       met     68 min    11.2 GB
-jd_pulse_scheduler         same logic  0    +61.8     +53.7    +737.9    +21.9    27,120  0       met     43 min    8.6 GB
-jd_pc_output               release     0    +793.8    +86.9    +1,054.1  +39.7    1,456   0       met     5 min     1.8 GB
-jd_pc_hmem                 release     0    +573.3    +108.4   +925.6    +53.9    4,712   2       met     12 min    5.8 GB
-jd_pc_outbuf               release     0    +653.4    +73.1    +992.8    +12.3    4,584   1       met     9 min     3.2 GB
-jd_pc_product              release     0    +430.6    +100.1   +879.9    +49.5    20,283  0       met     21 min    6.6 GB
-=========================  ==========  ===  ========  =======  ========  =======  ======  ======  ======  ========  =======
-
-Every layout was routed. Both half-bands were laid out before the carry-save stage of the downconverter's multiplier moved into its own module with an enable, which the compressor and the chirp generator share, so their logic is that of the release but their RTL is not. The gauge filter's files differ from the release only in package constants of the compressor, and the scheduler's only in the unread top bit of a register that synthesis removes. The control unit's detailed routing started from 10,519 violations, which its repair iterations brought to 0. An earlier layout of the control unit was stopped in the first repair iteration. The compressor's H memory holds its two 2048x39 macros, which are 166.6 um tall, in a core at 15 % utilization. The event queue's first layout stopped in pin placement, because its 1,680 pins did not fit on the perimeter of a core at 40 %, and the flags' first layout stopped in macro placement, because the 42 um macro did not fit in the core. ``syn/config.mk`` now gives each of them, the output buffer and the block former a lower utilization.
-
-The gauge filter's first attempt missed hold at BC on 39 data pins of its delay-line macro, by up to 5.5 ps (118 ps in all). Each of these paths goes from a flip-flop straight to a ``wd_in`` pin, and the macro needs 50 ps of hold at both corners, which a fast-corner flip-flop does not give with its 51.5 ps clock-to-output delay and the clock skew to the macro. The flow's hold repair after the clock tree inserted 1,012 buffers, and after global routing it found no violation, but the wires extracted after detailed routing were a few picoseconds faster than the global-route estimate. The flow therefore repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``). With it the second attempt inserted 1,314 hold buffers after the clock tree and two after global routing, and met every check, with 8.2 ps of hold slack left at BC.
-
-The matched filter at 8 taps missed in the same way at its first attempt, with the 20 ps margin. Four data pins of its coefficient memory failed hold at BC by up to 0.7 ps (1.6 ps in all), on paths from the store register (``store_data_q``) through two hold buffers to ``wd_in``, with the memory's clock 26 ps later than the register's. The repair after global routing had raised 71 endpoints to the margin with 144 buffers, so the routed wires came out about 21 ps faster than the estimate on these paths. Every other check was met, with 0 DRC violations and 37,047 cells. The run took about 42 min, not counting 23 min in which it was paused, at a peak of 11.9 GB in detailed routing. The second attempt repairs hold to a margin of 35 ps, which ``syn/config.mk`` sets for this layout alone. It inserted 194 hold buffers after the clock tree and 161 after global routing, and met every check with 10.3 ps of hold slack left at BC. It took 42 min 35 s at a peak of 11.9 GB, of which 22 min was detailed routing.
-
-The state streamer's first attempt stopped in clock tree synthesis. Its RTL differs from the release only in assertions, which synthesis leaves out. After the clock tree, the flow's hold repair found 4,779 endpoints failing hold, by up to 433.8 ps and 358.8 ns in all. It inserted 8,380 hold buffers, the most that the resizer allows, and stopped with 268.7 ps still missing on ``u_read/req_q[0]``, a register fed from an input port. The streamer's clock tree has 7,133 register sinks in six levels and its four macros on a separate branch, so its insertion delay, at the slow corner in particular, is far above the 93.75 ps minimum input delay of the port budgets. In the whole design these inputs come from registers of other units on the same clock tree, so most of the failures are an artefact of laying the unit out alone. Because the flow writes no database when the repair fails, the clock tree step was run again on a copy with the repair skipped (``SKIP_CTS_REPAIR_TIMING=1``) and timed with placement parasitics. The clock reaches the registers after 527 ps at WC and 380 ps at BC, of which 163 ps and 129 ps are the root buffer and 147 ps and 117 ps one leaf buffer. Before any repair, 2,600 endpoints fail hold at WC, every one fed from an input port, and 4,097 at BC, 3,251 of them from input ports and 846 from registers.
-
-The second attempt counts the minimum input delay from a flip-flop clock pin of the unit, so the clock latency inside the unit is part of the input hold budget. It met every check. The flow inserted 2,174 hold buffers after the clock tree and 825 after global routing, and the layout took 1 h 42 min on six threads, at a peak of 16.9 GB in detailed routing.
-
-The first trace packer layout is of the RTL before this release's area changes, made before the hold margin was set. The packer's own file is the same in the release. The RAM wrapper has since gained a branch that keeps shapes without a macro in flip-flops, which the packer's ``fakeram7_256x256`` shape does not select, and the shared package has gained a servo type that the packer does not use. That layout took 2 h 18 min in all beside other jobs, of which 87 min was detailed routing, at a peak of 6.3 GB, and the flow inserted 1,518 hold buffers after the clock tree. The packer's core is 10,666 µm² at 42 % utilization, including the 2,793 µm² macro.
-
-The first capture layout is of the RTL before the capture unit announced the latest launch's ring index outside a window, refused launches included, so that a refused launch loads its NCO increment. It took 28 min in all at a peak of 4.3 GB, and the flow inserted 237 hold buffers after the clock tree. Its core is 3,376 µm² at 42 % utilization.
-
-Layouts with the reset release timed
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The layouts below were made under the current constraints, with ``rst_ni`` given the port budgets, and time its release as recovery and removal at both corners. The rows ``jd_state_streamer 3`` to ``5`` are the third to fifth layouts of the streamer, and ``jd_time_base 1`` and ``2`` the two layouts of the time base under these constraints. The control unit and the streamer's third layout were laid out on six threads, and the later layouts on four, each beside a synthesis, gate-level runs or simulations. ``make pnr-keep`` copied the reports of the control unit, the streamer's fifth layout and the time base's second to ``syn/layouts``. Recovery and removal are the worst slack of each check over both corners.
-
-===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
-Layout               DRC  WC setup  WC hold  BC setup  BC hold  Recovery  Removal  Cells   Macros  Result  Time      Memory
-===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
-jd_control           0    +412.4    +62.4    +878.2    +25.5    +674.4    +124.5   36,199  0       met     60 min    11.5 GB
-jd_state_streamer 3  0    +318.1    +59.8    +827.1    -4.0     +723.8    +104.1   44,773  4       MISS    40 min    17.0 GB
-jd_state_streamer 4  0    +279.0    +54.9    +842.9    +13.5    +740.0    +94.8    45,551  4       met     72 min    16.3 GB
-jd_state_streamer 5  0    +125.3    +57.1    +724.2    +22.0    +675.6    +98.7    46,692  4       met     109 min   19.6 GB
-jd_time_base 1       0    +54.5     +60.8    +735.8    +26.2    +716.7    +75.7    22,345  0       met     34 min    7.0 GB
-jd_time_base 2       0    +78.8     +58.9    +751.9    +28.3    +761.2    +131.8   22,406  0       met     42 min    7.6 GB
-===================  ===  ========  =======  ========  =======  ========  =======  ======  ======  ======  ========  =======
-
-The control unit met every check at the first attempt. The streamer's third layout is of the RTL whose read-ahead hold after a drain ended at the bin 0 request of a reinitialized pulse. It met every check but hold at BC, which it missed by up to 4.0 ps on 32 data pins of its prefetch memories (46.4 ps in all), because the wires after detailed routing came out faster than the global-route estimate that hold repair works from, as for the gauge filter and the matched filter at 8 taps above. Its worst setup path starts at an input port, and its worst path between registers has +504.6 ps. The second attempt repaired hold to a margin of 35 ps and stopped in global route, where detailed placement could not place one of the inserted buffers (DPL-0036), so ``syn/config.mk`` keeps the margin of 20 ps and the miss stands. A layout of the RTL before the read side held its issue after a drain for pulses that were not launched (one register and one term of the issue decision fewer) met every check with the same flow, with +0.6 ps of hold at BC, 45,239 cells and 19.4 GB in detailed routing. The memory is the peak of detailed routing, which took 44 min for the control unit and 26 min for the streamer's third layout. Its fourth layout is of the RTL whose hold ends when the next pulse's entry reads reinitialized, before the read side marked the pulse after a refused launch, and it met every check with the same flow and margin of 20 ps, in 72 min of which 44 min was detailed routing. The fifth is of the current RTL and met every check at its first attempt with the same flow, at a peak of 19.6 GB in detailed routing beside the whole-design synthesis. The time base's first layout is of the RTL whose PPS countdown is placed against ``jd_tb_window`` and whose event operands still took their interval with the count, and met every check in 34 min, of which 18 min was detailed routing. Its second is of the current RTL, with the event operands' interval registers loaded in the preload cycle, and met every check at its first attempt. Every other layout in the tables above was made while ``rst_ni`` was a false path and was not laid out again under these constraints.
+A design that fails in a flow step does not stop ``make pnr``. A run of ``make pnr JD_DESIGN="jd_no_such_unit jd_pc_output"`` marked the first design failed in synthesis, laid out the second, printed the summary row of the second and failed at the end, naming the first. ``make pnr`` over all 27 layouts in one command was not run.
 
 Synthesis of the reduced layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -450,7 +414,7 @@ jd_control          18,732  2,694                           580.8     66.9     9
 
 Cell counts include the macros, and areas include the macro area. No unit has a path from an input port straight to an output port.
 
-The negative BC hold slacks of the gauge filter and the state streamer come from registers that drive the data pins of a fakeram macro directly (the gauge delay line and the streamer's write buffer in the five worst paths). The macro's Liberty hold time of 50 ps is longer than the clock-to-output delay of a fast-corner flip-flop with an ideal clock. The hold repair after clock tree synthesis is meant to fix such paths. It did so in the second layouts of the gauge filter and the state streamer.
+The negative BC hold slacks of the gauge filter and the state streamer come from registers that drive the data pins of a fakeram macro directly (the gauge delay line and the streamer's write buffer in the five worst paths). The macro's Liberty hold time of 50 ps is longer than the clock-to-output delay of a fast-corner flip-flop with an ideal clock. The hold repair after clock tree synthesis is meant to fix such paths. The routed layouts of both meet hold at BC (Layouts of the units).
 
 First whole-design runs
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -490,7 +454,7 @@ The cell counts are from ``synth_stat.txt``. The per-unit slacks were read from 
 * In the state streamer, the write buffer register (``bwr_q``) drives the data pins of the write buffer macro directly, at -1.9 ps on all 256 bits.
 * In the gauge filter, the delayed phase and step registers (``phase2_q``, ``step2_q``) drive the data pins of the delay line macro, at down to -1.7 ps on 48 bits.
 
-As described for the unit runs above, the macro's hold time is longer than the clock-to-output delay of a fast-corner flip-flop under an ideal clock. These paths are left to the hold repair after clock tree synthesis. In the routed trace packer, whose FIFO macro is also driven straight from registers, no endpoint fails hold at either corner.
+As the Flow settings section describes, the macro's hold time is longer than the clock-to-output delay of a fast-corner flip-flop under an ideal clock. These paths are left to the hold repair after clock tree synthesis. In the routed trace packer, whose FIFO macro is also driven straight from registers, no endpoint fails hold at either corner.
 
 A second run, after the area changes, had 385,816 cells, a WC setup slack of +153.9 ps and the same hold slacks as the run of the released RTL.
 
@@ -530,11 +494,10 @@ Checks not run
 The following checks were not run, or did not complete, and none of them counts as passed.
 
 * The full-size matched filter and phase demodulator were not laid out. Their reduced layouts stand for them as the Reduced layouts section describes.
-* Of the pulse compressor only the output stage, the H memory, the output buffer and one spectral product were laid out. The block former, the event queue, the flags, the engines at 16 points and the inverse engine's last rotation have no finished layout, and the engines at 16 points and the rotation alone were not simulated.
+* Parts of the pulse compressor are in no layout: its own logic in ``jd_pulse_compress``, the H addressing, X delay and block settings of ``jd_pc_spec``, the forward engine's rotations of 26 and 28 bits and the delay lines of the other macro stages, as the Pulse compressor section under Reduced layouts gives. The engines at 16 points, the rotations alone and the two stage layouts are linted and were not simulated.
 * The whole design was not laid out, so the BC hold failures on the macro data pins after synthesis were not shown to be repaired in the full design.
-* Only the control unit and the state streamer were laid out with the release of ``rst_ni`` timed. No other layout of release 1.0 or 1.1 timed it, because it was a false path when they were made. The streamer's layout misses hold at BC by 4.0 ps on its prefetch memories.
+* ``make pnr`` was not run over all 27 layouts in one command, so its run time is not known. Each layout was run by name with ``JD_DESIGN``, and the loop over designs with its final check was run with two designs, one of which fails.
 * The path from the top level's reset synchronizer to the ``rst_ni`` of each unit is timed by no run. The unit layouts assume the port budgets for it, the whole-design synthesis does not time recovery and removal, and no layout of the top level exists.
-* The build folders of the layouts marked "not kept" in the layout table were not kept. Their rows were read from the reports of those runs, and ``make pnr-summary`` cannot print them again.
 * The gate-level tests run without timing, so they show the netlist's function only. No SDF annotation or timing simulation was run.
 
 The PDK's FF libraries do not have every timing arc of the SS libraries for some XOR2, XNOR2 and half-adder cells, and OpenSTA warns about it (STA-1111) when both corners are loaded. In the routed capture unit, ``report_dcalc`` on one XOR2 and one XNOR2 instance showed their BC delays taken from the FF tables. The other cells and arcs of the warnings were not checked.

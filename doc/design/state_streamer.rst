@@ -231,7 +231,7 @@ Cells                       37,529
 Area                        14,154 um^2, of which 688 um^2 is the map's macro
 ==========================  =======================================================
 
-The fast-corner hold misses are on flop-to-macro paths, which the layout's hold repair fixes. The layout of the released RTL met hold at both corners, as the layout table of the Synthesis and layout section gives. The map in flops gave 59,969 cells and 16,827 um^2 in the same flow, so moving it into the macro removed about 22,400 cells.
+The fast-corner hold misses are on flop-to-macro paths, which the layout's hold repair fixes. The streamer's layout meets hold at both corners, as Layouts of the units in the Synthesis and layout chapter gives. The map in flops gave 59,969 cells and 16,827 um^2 in the same flow, so moving it into the macro removed about 22,400 cells.
 
 Assertions
 ----------

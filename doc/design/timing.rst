@@ -131,7 +131,7 @@ Launch lead multiplier accumulator           45     Changes only with ADDEND
 Spacing divider                              37     One compare and subtract per cycle for 28 cycles
 ===========================================  =====  ================================================
 
-The results below come from ``make synth`` with JD_DESIGN set to the unit, after synthesis with ideal clocks and with inputs and outputs given 30 % of the 1,875 ps period. Neither unit has a failing endpoint at either corner, and both have 67.2 ps of WC hold slack and 30.8 ps of BC hold slack. The cell count is the total of the synthesized hierarchy. The time base's row is of the RTL before its countdowns were judged against the addends of their own cycles, and the time base was not synthesized alone again. Its layout on the current RTL is given in the physical design chapter.
+The results below come from ``make synth`` with JD_DESIGN set to the unit, after synthesis with ideal clocks and with inputs and outputs given 30 % of the 1,875 ps period. Neither unit has a failing endpoint at either corner, and both have 67.2 ps of WC hold slack and 30.8 ps of BC hold slack. The cell count is the total of the synthesized hierarchy. The time base's row is of the RTL before its countdowns were judged against the addends of their own cycles, and the time base was not synthesized alone again. Its layout on the current RTL is given under Layouts of the units in the Synthesis and layout chapter.
 
 ==================  ======  ===============  ===============  ==========================================================
 Unit                Cells   WC setup (ps)    BC setup (ps)    Worst WC path
@@ -152,4 +152,3 @@ Known limitations
 * The arm placement in cycle s + 9 and the descriptor offset use multiples of a later cycle than the value they go with. They are exact only while ADDEND is constant, which the control ensures while the scheduler is armed or arming. A bench that drives the scheduler alone must do the same.
 * The time base's hold of a servo step is tested by forcing its servo request port at the top level, not with a step made by the servo loop itself.
 * The units are exercised by the top-level timing tests, and by no unit testbench of their own.
-* The scheduler's layout was made while ``rst_ni`` was a false path, so its reset release has not been timed. The time base's layout on the current RTL times it (physical design chapter).
