@@ -266,7 +266,7 @@ The source column names the commit that each layout was started from. The RTL an
 
 The state streamer (19.6 GB) was not laid out again after these changes of the flow script, and the inverse engine at 16 points was not laid out again from a clean tree.
 
-A design that fails in a flow step does not stop ``make pnr``. A run of ``make pnr JD_DESIGN="jd_no_such_unit jd_pc_output"`` marked the first design failed in synthesis, laid out the second, printed the summary row of the second and failed at the end, naming the first. ``make pnr`` over all 27 layouts in one command was not run.
+A design that fails in a flow step does not stop ``make pnr``. A run of ``make pnr JD_DESIGN="jd_no_such_unit jd_pc_output"`` marked the first design failed in synthesis, laid out the second, printed the summary row of the second and failed at the end, naming the first.
 
 Synthesis of the reduced layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
